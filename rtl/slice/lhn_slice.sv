@@ -1,0 +1,408 @@
+// -----------------------------------------------------------------------------
+// lhn_slice.sv
+// One home slice: tracker, pipeline, snoop and data paths
+// -----------------------------------------------------------------------------
+
+module lhn_slice
+  import lhn_pkg::*;
+(
+  input  logic                                clk,
+  input  logic                                rst_n,
+  input  logic [SLICE_ID_WIDTH-1:0]           strap_slice_id,
+
+  // Requests from the fabric
+  input  logic                                fab_slc_req_valid,
+  input  lhn_req_msg_t                        fab_slc_req,
+  output logic                                slc_fab_req_ready,
+
+  // Snoop responses and acknowledgments from the fabric
+  input  logic                                fab_slc_rsp_valid,
+  input  lhn_rspi_msg_t                       fab_slc_rsp,
+  output logic                                slc_fab_rsp_ready,
+
+  // Data beats from the fabric
+  input  logic                                fab_slc_dat_valid,
+  input  lhn_dati_msg_t                       fab_slc_dat,
+  output logic                                slc_fab_dat_ready,
+
+  // Snoops to the fabric
+  output logic                                slc_fab_snp_valid,
+  output lhn_snp_msg_t                        slc_fab_snp,
+  input  logic                                fab_slc_snp_ready,
+
+  // Responses to the fabric
+  output logic                                slc_fab_rsp_valid,
+  output lhn_rspo_msg_t                       slc_fab_rsp,
+  input  logic                                fab_slc_rsp_ready,
+
+  // Data beats to the fabric
+  output logic                                slc_fab_dat_valid,
+  output lhn_dat_t                            slc_fab_dat,
+  input  logic                                fab_slc_dat_ready,
+
+  // Memory AXI4 master
+  output logic                                slc_mem_aw_valid,
+  output lhn_axi_ax_t                         slc_mem_aw,
+  input  logic                                mem_slc_aw_ready,
+  output logic                                slc_mem_w_valid,
+  output lhn_axi_w_t                          slc_mem_w,
+  input  logic                                mem_slc_w_ready,
+  input  logic                                mem_slc_b_valid,
+  input  lhn_axi_b_t                          mem_slc_b,
+  output logic                                slc_mem_b_ready,
+  output logic                                slc_mem_ar_valid,
+  output lhn_axi_ax_t                         slc_mem_ar,
+  input  logic                                mem_slc_ar_ready,
+  input  logic                                mem_slc_r_valid,
+  input  lhn_axi_r_t                          mem_slc_r,
+  output logic                                slc_mem_r_ready,
+
+  // Configuration, status and error events
+  input  lhn_slice_cfg_t                      cfg_slc_cfg,
+  output lhn_slice_status_t                   slc_cfg_status,
+  output lhn_ras_event_t [SLICE_EVT_SOURCES-1:0] slc_cfg_event
+);
+
+  // ---------------------------------------------------------------------------
+  // Internal wires
+  // ---------------------------------------------------------------------------
+
+  logic                       trk_pipe_pass_valid;
+  lhn_pass_t                  trk_pipe_pass;
+  lhn_pipe_busy_t             pipe_trk_busy;
+  logic                       pipe_trk_result_valid;
+  lhn_pass_result_t           pipe_trk_result;
+
+  logic                       pipe_trk_lock_valid;
+  logic [SF_SET_WIDTH-1:0]    pipe_trk_lock_set;
+  lhn_lock_mask_t             trk_pipe_lock;
+  logic                       pipe_trk_cam_valid;
+  logic [LINE_ADDR_WIDTH-1:0] pipe_trk_cam_line;
+  logic                       trk_pipe_cam_hit;
+  logic                       trk_pipe_binv_avail;
+  logic                       pipe_trk_binv_valid;
+  lhn_binv_req_t              pipe_trk_binv;
+
+  logic                       pipe_snp_req_valid;
+  lhn_snp_req_t               pipe_snp_req;
+  logic                       snp_trk_done_valid;
+  logic [ENTRY_WIDTH-1:0]     snp_trk_done_entry;
+  lhn_snp_result_t            snp_trk_done_result;
+
+  logic                       pipe_mem_rd_valid;
+  lhn_mem_rd_req_t            pipe_mem_rd;
+  logic                       mem_pipe_wbb_avail;
+  logic [WBB_SLOT_WIDTH-1:0]  mem_pipe_wbb_slot;
+  logic                       pipe_mem_wbb_alloc_valid;
+  logic [LINE_ADDR_WIDTH-1:0] pipe_mem_wbb_alloc_line;
+  logic                       mem_trk_wbb_freed;
+
+  logic                       pipe_da_req_valid;
+  lhn_da_req_t                pipe_da_req;
+  logic                       da_pipe_space;
+  logic                       da_trk_space_freed;
+
+  logic                       trk_da_wr_valid;
+  lhn_da_wr_t                 trk_da_wr;
+  logic                       da_trk_wr_ready;
+  logic                       da_trk_wr_done_valid;
+  logic [ENTRY_WIDTH-1:0]     da_trk_wr_done_entry;
+  logic                       da_trk_buf_wr_valid;
+  lhn_buf_wr_t                da_trk_buf_wr;
+  logic                       da_trk_rd_done_valid;
+  logic [ENTRY_WIDTH-1:0]     da_trk_rd_done_entry;
+  logic                       da_mem_wbb_valid;
+  lhn_wbb_fill_t              da_mem_wbb;
+
+  logic                       trk_mem_wr_valid;
+  lhn_wbb_wr_t                trk_mem_wr;
+  logic                       mem_trk_wr_ready;
+  logic                       mem_trk_wr_done_valid;
+  logic [ENTRY_WIDTH-1:0]     mem_trk_wr_done_entry;
+  logic                       mem_trk_buf_wr_valid;
+  lhn_buf_wr_t                mem_trk_buf_wr;
+  logic                       trk_mem_buf_wr_ready;
+  logic                       mem_trk_rd_done_valid;
+  logic [ENTRY_WIDTH-1:0]     mem_trk_rd_done_entry;
+  logic                       mem_trk_rd_done_err;
+  logic                       mem_maint_idle;
+
+  logic                       trk_dout_valid;
+  lhn_dat_t                   trk_dout;
+  logic                       dout_trk_ready;
+  logic                       da_dout_valid;
+  lhn_dat_t                   da_dout;
+  logic                       dout_da_ready;
+  logic                       mem_dout_valid;
+  lhn_dat_t                   mem_dout;
+  logic                       dout_mem_ready;
+  logic                       fwd_dout_valid;
+  lhn_dat_t                   fwd_dout;
+  logic                       dout_fwd_ready;
+
+  logic                       pipe_init_done;
+
+  logic                       ack_valid;
+  logic                       snp_rsp_valid;
+  logic                       trk_fab_dat_ready;
+  logic                       dat_is_fwd;
+  logic                       trk_dat_valid;
+
+  // ---------------------------------------------------------------------------
+  // Inbound steering
+  // ---------------------------------------------------------------------------
+
+  // COMP_ACK goes to the tracker and SNP_RESP to the snoop engine; both always accept
+  assign ack_valid         = fab_slc_rsp_valid && (fab_slc_rsp.rsp.opcode == RSPI_COMP_ACK);
+  assign snp_rsp_valid     = fab_slc_rsp_valid && (fab_slc_rsp.rsp.opcode == RSPI_SNP_RESP);
+  assign slc_fab_rsp_ready = 1'b1;
+
+  // Forwarded beats bypass the tracker on their way to the requester
+  assign dat_is_fwd        = (fab_slc_dat.dat.opcode == DAT_FWD);
+  assign fwd_dout_valid    = fab_slc_dat_valid && dat_is_fwd;
+  assign fwd_dout          = fab_slc_dat.dat;
+  assign trk_dat_valid     = fab_slc_dat_valid && !dat_is_fwd;
+  assign slc_fab_dat_ready = dat_is_fwd ? dout_fwd_ready : trk_fab_dat_ready;
+
+  // ---------------------------------------------------------------------------
+  // Transaction tracker
+  // ---------------------------------------------------------------------------
+
+  lhn_tracker u_tracker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .strap_slice_id        (strap_slice_id),
+    .init_done             (pipe_init_done),
+    .fab_trk_req_valid     (fab_slc_req_valid),
+    .fab_trk_req           (fab_slc_req),
+    .trk_fab_req_ready     (slc_fab_req_ready),
+    .fab_trk_ack_valid     (ack_valid),
+    .fab_trk_ack           (fab_slc_rsp),
+    .fab_trk_dat_valid     (trk_dat_valid),
+    .fab_trk_dat           (fab_slc_dat),
+    .trk_fab_dat_ready     (trk_fab_dat_ready),
+    .trk_fab_rsp_valid     (slc_fab_rsp_valid),
+    .trk_fab_rsp           (slc_fab_rsp),
+    .fab_trk_rsp_ready     (fab_slc_rsp_ready),
+    .trk_dout_valid        (trk_dout_valid),
+    .trk_dout              (trk_dout),
+    .dout_trk_ready        (dout_trk_ready),
+    .trk_pipe_pass_valid   (trk_pipe_pass_valid),
+    .trk_pipe_pass         (trk_pipe_pass),
+    .pipe_trk_busy         (pipe_trk_busy),
+    .pipe_trk_result_valid (pipe_trk_result_valid),
+    .pipe_trk_result       (pipe_trk_result),
+    .pipe_trk_lock_valid   (pipe_trk_lock_valid),
+    .pipe_trk_lock_set     (pipe_trk_lock_set),
+    .trk_pipe_lock         (trk_pipe_lock),
+    .pipe_trk_cam_valid    (pipe_trk_cam_valid),
+    .pipe_trk_cam_line     (pipe_trk_cam_line),
+    .trk_pipe_cam_hit      (trk_pipe_cam_hit),
+    .trk_pipe_binv_avail   (trk_pipe_binv_avail),
+    .pipe_trk_binv_valid   (pipe_trk_binv_valid),
+    .pipe_trk_binv         (pipe_trk_binv),
+    .snp_trk_done_valid    (snp_trk_done_valid),
+    .snp_trk_done_entry    (snp_trk_done_entry),
+    .snp_trk_done_result   (snp_trk_done_result),
+    .trk_da_wr_valid       (trk_da_wr_valid),
+    .trk_da_wr             (trk_da_wr),
+    .da_trk_wr_ready       (da_trk_wr_ready),
+    .da_trk_wr_done_valid  (da_trk_wr_done_valid),
+    .da_trk_wr_done_entry  (da_trk_wr_done_entry),
+    .da_trk_buf_wr_valid   (da_trk_buf_wr_valid),
+    .da_trk_buf_wr         (da_trk_buf_wr),
+    .da_trk_rd_done_valid  (da_trk_rd_done_valid),
+    .da_trk_rd_done_entry  (da_trk_rd_done_entry),
+    .da_trk_space_freed    (da_trk_space_freed),
+    .trk_mem_wr_valid      (trk_mem_wr_valid),
+    .trk_mem_wr            (trk_mem_wr),
+    .mem_trk_wr_ready      (mem_trk_wr_ready),
+    .mem_trk_wr_done_valid (mem_trk_wr_done_valid),
+    .mem_trk_wr_done_entry (mem_trk_wr_done_entry),
+    .mem_trk_buf_wr_valid  (mem_trk_buf_wr_valid),
+    .mem_trk_buf_wr        (mem_trk_buf_wr),
+    .trk_mem_buf_wr_ready  (trk_mem_buf_wr_ready),
+    .mem_trk_rd_done_valid (mem_trk_rd_done_valid),
+    .mem_trk_rd_done_entry (mem_trk_rd_done_entry),
+    .mem_trk_rd_done_err   (mem_trk_rd_done_err),
+    .mem_trk_wbb_freed     (mem_trk_wbb_freed),
+    .trk_cfg_event         (slc_cfg_event[SLICE_EVT_PROTO])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slice pipeline, snoop filter and SLC tags
+  // ---------------------------------------------------------------------------
+
+  lhn_pipe u_pipe (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .strap_slice_id           (strap_slice_id),
+    .pipe_init_done           (pipe_init_done),
+    .cfg_pipe_cfg             (cfg_slc_cfg),
+    .trk_pipe_pass_valid      (trk_pipe_pass_valid),
+    .trk_pipe_pass            (trk_pipe_pass),
+    .pipe_trk_busy            (pipe_trk_busy),
+    .pipe_trk_result_valid    (pipe_trk_result_valid),
+    .pipe_trk_result          (pipe_trk_result),
+    .pipe_trk_lock_valid      (pipe_trk_lock_valid),
+    .pipe_trk_lock_set        (pipe_trk_lock_set),
+    .trk_pipe_lock            (trk_pipe_lock),
+    .pipe_trk_cam_valid       (pipe_trk_cam_valid),
+    .pipe_trk_cam_line        (pipe_trk_cam_line),
+    .trk_pipe_cam_hit         (trk_pipe_cam_hit),
+    .trk_pipe_binv_avail      (trk_pipe_binv_avail),
+    .pipe_trk_binv_valid      (pipe_trk_binv_valid),
+    .pipe_trk_binv            (pipe_trk_binv),
+    .pipe_snp_req_valid       (pipe_snp_req_valid),
+    .pipe_snp_req             (pipe_snp_req),
+    .pipe_mem_rd_valid        (pipe_mem_rd_valid),
+    .pipe_mem_rd              (pipe_mem_rd),
+    .mem_pipe_wbb_avail       (mem_pipe_wbb_avail),
+    .mem_pipe_wbb_slot        (mem_pipe_wbb_slot),
+    .pipe_mem_wbb_alloc_valid (pipe_mem_wbb_alloc_valid),
+    .pipe_mem_wbb_alloc_line  (pipe_mem_wbb_alloc_line),
+    .pipe_da_req_valid        (pipe_da_req_valid),
+    .pipe_da_req              (pipe_da_req),
+    .da_pipe_space            (da_pipe_space),
+    .pipe_cfg_sf_event        (slc_cfg_event[SLICE_EVT_SF]),
+    .pipe_cfg_tag_event       (slc_cfg_event[SLICE_EVT_TAG])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Snoop engine
+  // ---------------------------------------------------------------------------
+
+  lhn_snoop u_snoop (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .strap_slice_id      (strap_slice_id),
+    .pipe_snp_req_valid  (pipe_snp_req_valid),
+    .pipe_snp_req        (pipe_snp_req),
+    .snp_fab_snp_valid   (slc_fab_snp_valid),
+    .snp_fab_snp         (slc_fab_snp),
+    .fab_snp_snp_ready   (fab_slc_snp_ready),
+    .fab_snp_rsp_valid   (snp_rsp_valid),
+    .fab_snp_rsp         (fab_slc_rsp),
+    .fab_snp_dat_valid   (trk_dat_valid && trk_fab_dat_ready),
+    .fab_snp_dat         (fab_slc_dat),
+    .snp_trk_done_valid  (snp_trk_done_valid),
+    .snp_trk_done_entry  (snp_trk_done_entry),
+    .snp_trk_done_result (snp_trk_done_result)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SLC data array
+  // ---------------------------------------------------------------------------
+
+  lhn_slc_data u_slc_data (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .strap_slice_id       (strap_slice_id),
+    .cfg_da_cfg           (cfg_slc_cfg),
+    .pipe_da_req_valid    (pipe_da_req_valid),
+    .pipe_da_req          (pipe_da_req),
+    .da_pipe_space        (da_pipe_space),
+    .da_trk_space_freed   (da_trk_space_freed),
+    .trk_da_wr_valid      (trk_da_wr_valid),
+    .trk_da_wr            (trk_da_wr),
+    .da_trk_wr_ready      (da_trk_wr_ready),
+    .da_trk_wr_done_valid (da_trk_wr_done_valid),
+    .da_trk_wr_done_entry (da_trk_wr_done_entry),
+    .da_trk_buf_wr_valid  (da_trk_buf_wr_valid),
+    .da_trk_buf_wr        (da_trk_buf_wr),
+    .da_trk_rd_done_valid (da_trk_rd_done_valid),
+    .da_trk_rd_done_entry (da_trk_rd_done_entry),
+    .da_mem_wbb_valid     (da_mem_wbb_valid),
+    .da_mem_wbb           (da_mem_wbb),
+    .da_dout_valid        (da_dout_valid),
+    .da_dout              (da_dout),
+    .dout_da_ready        (dout_da_ready),
+    .da_cfg_event         (slc_cfg_event[SLICE_EVT_DATA])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memory interface
+  // ---------------------------------------------------------------------------
+
+  lhn_mem_if u_mem_if (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .strap_slice_id           (strap_slice_id),
+    .init_done                (pipe_init_done),
+    .pipe_mem_rd_valid        (pipe_mem_rd_valid),
+    .pipe_mem_rd              (pipe_mem_rd),
+    .mem_pipe_wbb_avail       (mem_pipe_wbb_avail),
+    .mem_pipe_wbb_slot        (mem_pipe_wbb_slot),
+    .pipe_mem_wbb_alloc_valid (pipe_mem_wbb_alloc_valid),
+    .pipe_mem_wbb_alloc_line  (pipe_mem_wbb_alloc_line),
+    .da_mem_wbb_valid         (da_mem_wbb_valid),
+    .da_mem_wbb               (da_mem_wbb),
+    .trk_mem_wr_valid         (trk_mem_wr_valid),
+    .trk_mem_wr               (trk_mem_wr),
+    .mem_trk_wr_ready         (mem_trk_wr_ready),
+    .mem_trk_wr_done_valid    (mem_trk_wr_done_valid),
+    .mem_trk_wr_done_entry    (mem_trk_wr_done_entry),
+    .mem_trk_buf_wr_valid     (mem_trk_buf_wr_valid),
+    .mem_trk_buf_wr           (mem_trk_buf_wr),
+    .trk_mem_buf_wr_ready     (trk_mem_buf_wr_ready),
+    .mem_trk_rd_done_valid    (mem_trk_rd_done_valid),
+    .mem_trk_rd_done_entry    (mem_trk_rd_done_entry),
+    .mem_trk_rd_done_err      (mem_trk_rd_done_err),
+    .mem_trk_wbb_freed        (mem_trk_wbb_freed),
+    .mem_maint_idle           (mem_maint_idle),
+    .mem_dout_valid           (mem_dout_valid),
+    .mem_dout                 (mem_dout),
+    .dout_mem_ready           (dout_mem_ready),
+    .slc_mem_aw_valid         (slc_mem_aw_valid),
+    .slc_mem_aw               (slc_mem_aw),
+    .mem_slc_aw_ready         (mem_slc_aw_ready),
+    .slc_mem_w_valid          (slc_mem_w_valid),
+    .slc_mem_w                (slc_mem_w),
+    .mem_slc_w_ready          (mem_slc_w_ready),
+    .mem_slc_b_valid          (mem_slc_b_valid),
+    .mem_slc_b                (mem_slc_b),
+    .slc_mem_b_ready          (slc_mem_b_ready),
+    .slc_mem_ar_valid         (slc_mem_ar_valid),
+    .slc_mem_ar               (slc_mem_ar),
+    .mem_slc_ar_ready         (mem_slc_ar_ready),
+    .mem_slc_r_valid          (mem_slc_r_valid),
+    .mem_slc_r                (mem_slc_r),
+    .slc_mem_r_ready          (slc_mem_r_ready),
+    .mem_cfg_event            (slc_cfg_event[SLICE_EVT_MEM])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Data out merge
+  // ---------------------------------------------------------------------------
+
+  lhn_slice_dout u_dout (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fwd_dout_valid (fwd_dout_valid),
+    .fwd_dout       (fwd_dout),
+    .dout_fwd_ready (dout_fwd_ready),
+    .da_dout_valid  (da_dout_valid),
+    .da_dout        (da_dout),
+    .dout_da_ready  (dout_da_ready),
+    .mem_dout_valid (mem_dout_valid),
+    .mem_dout       (mem_dout),
+    .dout_mem_ready (dout_mem_ready),
+    .trk_dout_valid (trk_dout_valid),
+    .trk_dout       (trk_dout),
+    .dout_trk_ready (dout_trk_ready),
+    .dout_fab_valid (slc_fab_dat_valid),
+    .dout_fab       (slc_fab_dat),
+    .fab_dout_ready (fab_slc_dat_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+
+  // Maintenance and injection status are driven once their engines land
+  assign slc_cfg_status.init_done  = pipe_init_done;
+  assign slc_cfg_status.inj_done   = 1'b0;
+  assign slc_cfg_status.maint_busy = 1'b0;
+  assign slc_cfg_status.maint_done = mem_maint_idle;
+
+endmodule
