@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+-f rtl/common/common_chk.f
+dv/unit/common/tb_rr_arb_harness.sv
+dv/unit/common/tb_rr_arb.sv

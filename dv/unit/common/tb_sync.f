@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/common/common_chk.f
+dv/unit/common/tb_sync.sv

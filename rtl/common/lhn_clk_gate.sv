@@ -1,0 +1,24 @@
+// -----------------------------------------------------------------------------
+// lhn_clk_gate.sv
+// Latch-based clock gate
+// -----------------------------------------------------------------------------
+
+module lhn_clk_gate (
+    input  logic clk,
+    input  logic enable,
+    input  logic test_enable,
+    output logic clk_gated
+);
+
+  logic enable_latch;
+
+  // Transparent while the clock is low, so the enable cannot glitch the high phase
+  always_latch begin
+    if (!clk) begin
+      enable_latch = enable || test_enable;
+    end
+  end
+
+  assign clk_gated = clk && enable_latch;
+
+endmodule
