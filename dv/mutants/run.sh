@@ -1,0 +1,80 @@
+#!/usr/bin/env bash
+# -----------------------------------------------------------------------------
+# run.sh
+# Apply each mutant to a copy and run its test
+# -----------------------------------------------------------------------------
+
+set -uo pipefail
+
+table=${LHN_MUTANT_TABLE:-dv/mutants/mutants.tsv}
+work_root=build/mutants
+max_waivers=2
+
+if [[ ! -f $table ]]; then
+  echo "mutants: no table $table"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+killed=0
+other=0
+blocking=0
+waivers=0
+rows=0
+
+while IFS=$'\t' read -r id unit file line_number old new test_name waiver; do
+  [[ -z $id || $id == id || $id == \#* ]] && continue
+  rows=$((rows + 1))
+  [[ -n ${waiver:-} ]] && waivers=$((waivers + 1))
+  copy=$work_root/$id
+  log=$work_root/$id.log
+
+  # Fresh copy of the sources the test reads
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv "$copy/"
+
+  text=$(sed -n "${line_number}p" "$copy/$file" 2>/dev/null)
+  if [[ $(sed -E 's/^\s+//; s/\s+$//' <<<"$text") != "$old" ]]; then
+    outcome="line gone"
+  else
+    indent=${text%%[![:space:]]*}
+    MUTANT_LINE="$indent$new" awk -v l="$line_number" 'NR == l { print ENVIRON["MUTANT_LINE"]; next } { print }' \
+      "$file" >"$copy/$file"
+    # Lint warnings do not stop a mutant build, so that the test decides
+    (cd "$copy" && LHN_SIMS=verilator LHN_TESTS="$test_name" LHN_VERILATOR_EXTRA=-Wno-fatal \
+      bash dv/run_tests.sh) >"$log" 2>&1
+    status=$(awk -v t="$test_name" '$2 == t && $3 == "verilator" { print $1; exit }' "$log")
+    case $status in
+      FAIL) outcome=killed ;;
+      PASS) outcome=survived ;;
+      BUILD-ERROR) outcome=no-build ;;
+      TIMEOUT) outcome=timeout ;;
+      *) outcome="no result" ;;
+    esac
+  fi
+
+  if [[ $outcome == killed ]]; then
+    killed=$((killed + 1))
+  else
+    other=$((other + 1))
+    if [[ $outcome == survived && -n ${waiver:-} ]]; then
+      outcome="survived, waived: $waiver"
+    else
+      blocking=$((blocking + 1))
+    fi
+  fi
+  printf '%-6s %-10s %-40s %s\n' "$id" "$unit" "$file:$line_number" "$outcome"
+done <"$table"
+
+if [[ $waivers -gt $max_waivers ]]; then
+  echo "mutants: $waivers waivers, at most $max_waivers allowed"
+  blocking=$((blocking + 1))
+fi
+if [[ $rows -eq 0 ]]; then
+  echo "mutants: the table has no rows"
+  blocking=$((blocking + 1))
+fi
+
+echo "$killed passed, $other failed"
+[[ $blocking -eq 0 ]]
