@@ -1,0 +1,320 @@
+// -----------------------------------------------------------------------------
+// lhn_ref_types.svh
+// Records kept by the reference home
+// -----------------------------------------------------------------------------
+
+typedef class lhn_ref_act;
+
+typedef enum int {
+  AK_CORE,
+  AK_IO_READ,
+  AK_IO_WRITE,
+  AK_BINV,
+  AK_MAINT,
+  AK_UNKNOWN
+} lhn_act_kind_e;
+
+// -----------------------------------------------------------------------------
+// Line value
+// -----------------------------------------------------------------------------
+
+// One legal value of a line at home, with the I/O writes it already holds
+class lhn_ref_value;
+  lhn_line_t data;
+  bit [7:0]  poison;
+  bit [7:0]  unknown;
+  int        applied[$];
+
+  function new(lhn_line_t value = '0);
+    data      = value;
+    poison    = '0;
+    unknown   = '0;
+  endfunction
+
+  function lhn_ref_value copy();
+    lhn_ref_value other;
+    other         = new(data);
+    other.poison  = poison;
+    other.unknown = unknown;
+    other.applied = applied;
+    return other;
+  endfunction
+
+  function bit has(int serial);
+    foreach (applied[i]) if (applied[i] == serial) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit same(lhn_ref_value other);
+    if (data != other.data || poison != other.poison || unknown != other.unknown) return 1'b0;
+    if (applied.size() != other.applied.size()) return 1'b0;
+    foreach (applied[i]) if (!other.has(applied[i])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Two beats as a requester sees them: beat poison is the OR of its words
+  function bit matches_line(lhn_line_t seen, bit [1:0] beat_poison);
+    for (int b = 0; b < BEATS_PER_LINE; b++) begin
+      if (unknown[b*4+:4] == 0 && beat_poison[b] != |poison[b*4+:4]) return 1'b0;
+      for (int w = b * 4; w < b * 4 + 4; w++) begin
+        if (!poison[w] && !unknown[w] && !beat_poison[b] && seen[w*64+:64] != data[w*64+:64]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Selected bytes, for I/O reads and memory writes
+  function bit matches_bytes(lhn_line_t seen, bit [63:0] mask);
+    bit [63:0] check;
+    check = mask & ~lhn_word_bytes(poison | unknown);
+    return lhn_same_bytes(seen, data, check);
+  endfunction
+
+  function string str();
+    return $sformatf("%0s poison=%02h", lhn_line_str(data), poison);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Requests
+// -----------------------------------------------------------------------------
+
+// One request of a requester port, from acceptance to its end
+class lhn_ref_txn;
+  int          serial;
+  int          port;
+  lhn_req_t    req;
+  lhn_opcode_e op;
+  lhn_laddr_t  line;
+  longint      stamp;
+  longint      first_stamp;
+  bit          was_retried;
+  bit          waiting_grant;
+  bit          resent;
+  int          retries;
+  int          htid;
+
+  // Answers seen
+  bit          answered;
+  lhn_ans_e    ans;
+  longint      answer_cycle;
+  longint      first_beat_cycle;
+  int          beats;
+  bit [1:0]    beat_seen;
+  lhn_line_t   rdata;
+  bit [1:0]    rpoison;
+  bit [1:0]    rerr;
+  lhn_cstate_e rstate;
+  bit          rfwd;
+  bit          wrgo;
+  int          wbeats;
+  lhn_line_t   wdata;
+  bit [63:0]   wbe;
+  bit [1:0]    wpoison;
+  bit [127:0]  operand;
+  bit          ack;
+  bit          final_seen;
+  bit          final_err;
+  lhn_rspo_opcode_e final_op;
+  bit [255:0]  old_data;
+  bit [31:0]   old_be;
+  bit          old_poison;
+  bit          old_err;
+  bit          ended;
+  longint      end_cycle;
+
+  // Serialization
+  bit          committed;
+  lhn_ref_act  act;
+  lhn_decision dec;
+  bit          parked;
+  lhn_ref_txn  overtaken_by[$];
+
+  // Expectations fixed at commit for answers that come later
+  bit          expect_write_err;
+  bit          expect_old;
+  bit [63:0]   exp_olds[$];
+  bit          exp_old_any;
+  bit          exp_old_poison;
+  bit          exp_old_err;
+
+  function new(int txn_serial, int req_port, lhn_req_t request, longint accept_cycle);
+    serial      = txn_serial;
+    port        = req_port;
+    req         = request;
+    op          = request.opcode;
+    line        = request.addr[PA_WIDTH-1:LINE_OFFSET_WIDTH];
+    stamp       = accept_cycle;
+    first_stamp = accept_cycle;
+    htid        = -1;
+    ans         = ANS_NONE;
+  endfunction
+
+  function bit is_eviction();
+    return lhn_is_eviction(op);
+  endfunction
+
+  // Stamp order of the interface specification: older stamp, then lower port
+  function bit older_than(lhn_ref_txn other);
+    if (stamp != other.stamp) return stamp < other.stamp;
+    return port < other.port;
+  endfunction
+
+  function string str();
+    return $sformatf("#%0d %0s port %0d txn %0d line %0s accepted %0d%0s", serial, op.name(),
+                     port, req.txn_id, lhn_addr_str(line), stamp, was_retried ? " (retried)" : "");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// I/O line operations
+// -----------------------------------------------------------------------------
+
+class lhn_io_wop;
+  int         serial;
+  int         burst;
+  int         axi_id;
+  lhn_laddr_t line;
+  bit [63:0]  be;
+  lhn_line_t  data;
+  longint     start;
+  bit         ended;
+  bit         end_deferred;
+  int         preds[$];
+
+  function lhn_ref_value apply(lhn_ref_value base);
+    lhn_ref_value result;
+    bit [7:0]     whole;
+    result        = base.copy();
+    whole         = lhn_words_whole(be);
+    result.data   = lhn_merge(base.data, data, be);
+    result.poison = base.poison & ~whole;
+    result.unknown = base.unknown & ~whole;
+    result.applied.push_back(serial);
+    return result;
+  endfunction
+
+  function bit full();
+    return be == '1;
+  endfunction
+endclass
+
+class lhn_io_rop;
+  int           serial;
+  int           burst;
+  lhn_laddr_t   line;
+  longint       start;
+  bit           ended;
+  lhn_ref_value once_values[$];
+endclass
+
+// -----------------------------------------------------------------------------
+// Snoops and transactions at home
+// -----------------------------------------------------------------------------
+
+// One snoop delivered to one port, with its answer and data
+class lhn_ref_snoop;
+  lhn_laddr_t  line;
+  int          port;
+  int          htid;
+  lhn_snp_t    msg;
+  lhn_ref_act  act;
+  longint      cycle;
+  bit          resp_seen;
+  lhn_rspi_t   rsp;
+  int          data_beats;
+  lhn_line_t   data;
+  bit [1:0]    poison;
+  int          fwd_beats;
+  lhn_line_t   fwd_data;
+  bit [1:0]    fwd_poison;
+  lhn_cstate_e fwd_state;
+  longint      fwd_first_cycle;
+  longint      done_cycle;
+
+  function bit done();
+    if (!resp_seen) return 1'b0;
+    if (rsp.data_to_home && data_beats < BEATS_PER_LINE) return 1'b0;
+    if (rsp.forwarded && fwd_beats < BEATS_PER_LINE) return 1'b0;
+    return 1'b1;
+  endfunction
+endclass
+
+// One candidate order: the floating evictions assumed served first
+class lhn_ref_world;
+  lhn_ref_txn   applied[$];
+  lhn_decision  applied_dec[$];
+  lhn_line_view view;
+  lhn_decision  dec;
+  int           wop_index;
+  int           disorder;
+endclass
+
+// One transaction at the line's home, in the line's serialization order
+class lhn_ref_act;
+  int             serial;
+  lhn_laddr_t     line;
+  int             htid;
+  lhn_act_kind_e  kind;
+  lhn_opcode_e    op;
+  int             req;
+  lhn_ref_txn     txn;
+  lhn_io_rop      rop;
+  lhn_io_wop      wop_choices[$];
+  longint         start;
+  lhn_ref_snoop   snoops[NUM_REQ_PORTS];
+  bit [NUM_REQ_PORTS-1:0] snp_seen;
+  lhn_ref_world   worlds[$];
+  bit             worlds_built;
+  bit             closed;
+  bit             failed;
+
+  function string str();
+    string text;
+    text = $sformatf("act #%0d %0s htid %02h line %0s", serial, kind.name(), htid, lhn_addr_str(line));
+    if (txn != null) text = {text, " for ", txn.str()};
+    foreach (snoops[p]) begin
+      if (snoops[p] != null) begin
+        text = {text, $sformatf(" | %0s->%0d", snoops[p].msg.opcode.name(), p)};
+        if (snoops[p].resp_seen) begin
+          text = {text, $sformatf(" answered %0s d%0d f%0d", snoops[p].rsp.new_state.name(),
+                                  snoops[p].rsp.data_to_home, snoops[p].rsp.forwarded)};
+        end
+      end
+    end
+    return text;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Line record
+// -----------------------------------------------------------------------------
+
+class lhn_ref_line;
+  lhn_laddr_t   line;
+  lhn_line_view view;
+  lhn_ref_value home[$];
+  lhn_ref_value past[$];
+  longint       past_cycle[$];
+  lhn_ref_value written[$];
+  lhn_ref_txn   pending[$];
+  lhn_ref_act   act;
+  lhn_io_wop    io_float[$];
+  lhn_io_wop    io_end_deferred[$];
+  lhn_io_rop    io_reads[$];
+  longint       mem_err_cycle[$];
+  int           mem_err_htid[$];
+
+  function new(lhn_laddr_t line_addr, lhn_line_t data);
+    lhn_ref_value initial_value;
+    line          = line_addr;
+    view          = new();
+    initial_value = new(data);
+    home.push_back(initial_value);
+    past.push_back(initial_value.copy());
+    past_cycle.push_back(0);
+    written.push_back(initial_value.copy());
+  endfunction
+endclass

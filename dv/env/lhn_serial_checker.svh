@@ -1,0 +1,134 @@
+// -----------------------------------------------------------------------------
+// lhn_serial_checker.svh
+// Per-line checks of values read and copies held
+// -----------------------------------------------------------------------------
+
+class lhn_sc_line;
+  lhn_cstate_e            st[NUM_REQ_PORTS];
+  bit [NUM_REQ_PORTS-1:0] evicting;
+  lhn_line_t              value;
+  bit [1:0]               poison;
+  bit                     has_value;
+
+  function new();
+    foreach (st[p]) st[p] = CS_I;
+    evicting  = '0;
+    has_value = 1'b0;
+  endfunction
+endclass
+
+class lhn_serial_checker;
+
+  lhn_sc_line lines[lhn_laddr_t];
+  longint     fills;
+  longint     loads;
+  longint     stores;
+
+  function void reset();
+    lines.delete();
+  endfunction
+
+  function lhn_sc_line get(lhn_laddr_t line);
+    if (!lines.exists(line)) lines[line] = new();
+    return lines[line];
+  endfunction
+
+  // Ports holding a copy that they are not giving up
+  function bit [NUM_REQ_PORTS-1:0] holders(lhn_laddr_t line);
+    bit [NUM_REQ_PORTS-1:0] held;
+    lhn_sc_line             rec;
+    held = '0;
+    if (!lines.exists(line)) return held;
+    rec = lines[line];
+    foreach (rec.st[p]) held[p] = rec.st[p] != CS_I && !rec.evicting[p];
+    return held;
+  endfunction
+
+  // One writer or many readers. A copy with an eviction outstanding is left
+  // out, because its eviction may already be served at home.
+  function void swmr(lhn_laddr_t line, string why);
+    lhn_sc_line rec;
+    int         holders_count;
+    int         writers;
+    int         owners;
+    string      text;
+    rec           = get(line);
+    holders_count = 0;
+    writers       = 0;
+    owners        = 0;
+    text          = "";
+    foreach (rec.st[p]) begin
+      if (rec.st[p] == CS_I || rec.evicting[p]) continue;
+      holders_count++;
+      if (rec.st[p] == CS_M || rec.st[p] == CS_E) writers++;
+      if (rec.st[p] == CS_O) owners++;
+      text = {text, $sformatf(" %0d:%0s", p, rec.st[p].name())};
+    end
+    if ((writers > 0 && holders_count > 1) || owners > 1) begin
+      lhn_log::error($sformatf("line %0s breaks one writer or many readers after %0s:%0s",
+                               lhn_addr_str(line), why, text));
+    end
+  endfunction
+
+  function void state_change(int port, lhn_laddr_t line, lhn_cstate_e state, bit evicting, string why);
+    lhn_sc_line rec;
+    rec                = get(line);
+    rec.st[port]       = state;
+    rec.evicting[port] = evicting;
+    swmr(line, why);
+  endfunction
+
+  // A copy arriving while others hold the line must equal theirs
+  function void fill(int port, lhn_laddr_t line, lhn_line_t data, bit [1:0] poison);
+    lhn_sc_line rec;
+    bit         others;
+    rec    = get(line);
+    others = 1'b0;
+    foreach (rec.st[p]) if (p != port && rec.st[p] != CS_I && !rec.evicting[p]) others = 1'b1;
+    fills++;
+    if (others && rec.has_value) begin
+      for (int b = 0; b < BEATS_PER_LINE; b++) begin
+        if (!poison[b] && !rec.poison[b] && data[b*256+:256] != rec.value[b*256+:256]) begin
+          lhn_log::error($sformatf("port %0d filled line %0s with %0s while other copies hold %0s",
+                                   port, lhn_addr_str(line), lhn_line_str(data), lhn_line_str(rec.value)));
+          break;
+        end
+      end
+    end
+    rec.value     = data;
+    rec.poison    = poison;
+    rec.has_value = 1'b1;
+  endfunction
+
+  function void store(int port, lhn_laddr_t line, lhn_line_t data);
+    lhn_sc_line rec;
+    rec = get(line);
+    stores++;
+    foreach (rec.st[p]) begin
+      if (p != port && rec.st[p] != CS_I && !rec.evicting[p]) begin
+        lhn_log::error($sformatf("port %0d stored to line %0s while port %0d holds it in %0s",
+                                 port, lhn_addr_str(line), p, rec.st[p].name()));
+      end
+    end
+    if (rec.st[port] != CS_M) lhn_log::error($sformatf("port %0d stored to line %0s in state %0s",
+                                                       port, lhn_addr_str(line), rec.st[port].name()));
+    rec.value     = data;
+    rec.has_value = 1'b1;
+  endfunction
+
+  // Every value a core reads is the line's latest value
+  function void load(int port, lhn_laddr_t line, lhn_line_t data, bit [1:0] poison);
+    lhn_sc_line rec;
+    rec = get(line);
+    loads++;
+    if (!rec.has_value) return;
+    for (int b = 0; b < BEATS_PER_LINE; b++) begin
+      if (!poison[b] && !rec.poison[b] && data[b*256+:256] != rec.value[b*256+:256]) begin
+        lhn_log::error($sformatf("port %0d read %0s from line %0s, whose latest value is %0s",
+                                 port, lhn_line_str(data), lhn_addr_str(line), lhn_line_str(rec.value)));
+        break;
+      end
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,1626 @@
+// -----------------------------------------------------------------------------
+// lhn_top_test_pkg.sv
+// Top-level tests of the home node
+// -----------------------------------------------------------------------------
+
+// The tests class is named for what it holds, and tests leave unchecked the
+// APB error flag of accesses that cannot fail and the upper bits of port numbers.
+// verilator lint_off DECLFILENAME
+// verilator lint_off UNUSEDSIGNAL
+
+package lhn_top_test_pkg;
+  import lhn_pkg::*;
+  import lhn_env_pkg::*;
+
+  class lhn_top_tests;
+
+    lhn_env          env;
+    lhn_env_cfg      cfg;
+    int unsigned     seed;
+    lhn_rng          rng;
+    string           name;
+    int              next_index;
+
+    function new(int unsigned test_seed);
+      seed       = test_seed;
+      rng        = new(longint'(test_seed));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Services
+    // -------------------------------------------------------------------------
+
+    function void fail(string msg);
+      lhn_log::error($sformatf("%0s: %0s", name, msg));
+    endfunction
+
+    function void check(bit condition, string what);
+      if (!condition) fail(what);
+    endfunction
+
+    // A fresh line for each directed case, spread over the slices
+    function lhn_laddr_t fresh_line();
+      next_index++;
+      return lhn_make_line(next_index % NUM_SLICES, 14'(next_index * 37 + 5), 28'(next_index) + 28'h0100);
+    endfunction
+
+    function int hits(string row);
+      return env.ref_home.row_hits.exists(row) ? env.ref_home.row_hits[row] : 0;
+    endfunction
+
+    task run_op(int port, lhn_opcode_e op, lhn_laddr_t line, output lhn_rn_op o);
+      o = env.rn[port].issue(op, line);
+      env.wait_op(o);
+    endtask
+
+    task do_op(int port, lhn_opcode_e op, lhn_laddr_t line);
+      lhn_rn_op o;
+      run_op(port, op, line, o);
+    endtask
+
+    task store(int port, lhn_laddr_t line);
+      env.rn[port].store(line);
+      env.wait_cycles(1);
+    endtask
+
+    // The row a directed case must reach, counted by the reference home
+    task expect_row(string row, int prior);
+      env.wait_cycles(2);
+      check(hits(row) > prior, $sformatf("row %0s was not reached", row));
+    endtask
+
+    task case_row(string row, int port, lhn_opcode_e op, lhn_laddr_t line);
+      int prior;
+      prior = hits(row);
+      do_op(port, op, line);
+      expect_row(row, prior);
+    endtask
+
+    task evict_line(int port, lhn_laddr_t line);
+      if (env.rn[port].state_of(line) != CS_I) begin
+        lhn_rn_op o;
+        o = env.rn[port].evict(line);
+        env.wait_op(o);
+      end
+    endtask
+
+    task release_line(lhn_laddr_t line);
+      foreach (env.rn[p]) evict_line(p, line);
+    endtask
+
+    // Puts a line in a named SF and SLC state; port 1 is the holder or owner,
+    // port 2 the sharer and port 3 a second sharer
+    task setup(lhn_laddr_t line, string state);
+      lhn_rn_op o;
+      case (state)
+        "I": ;
+        "UE": do_op(1, OP_RD_SHARED, line);
+        "UM": begin
+          do_op(1, OP_RD_UNIQUE, line);
+          store(1, line);
+        end
+        "S": begin
+          do_op(1, OP_RD_SHARED, line);
+          do_op(2, OP_RD_SHARED, line);
+        end
+        "O": begin
+          setup(line, "UM");
+          do_op(2, OP_RD_SHARED, line);
+        end
+        "O3": begin
+          setup(line, "O");
+          do_op(3, OP_RD_SHARED, line);
+        end
+        "SLC_DIRTY": begin
+          setup(line, "UM");
+          do_op(1, OP_WB_DIRTY, line);
+        end
+        "SLC_CLEAN": begin
+          do_op(1, OP_RD_SHARED, line);
+          do_op(1, OP_WB_CLEAN, line);
+        end
+        "S_SLC_DIRTY": begin
+          setup(line, "SLC_DIRTY");
+          setup(line, "S");
+        end
+        "S_SLC_CLEAN": begin
+          setup(line, "SLC_CLEAN");
+          do_op(1, OP_RD_SHARED, line);
+          do_op(2, OP_RD_SHARED, line);
+        end
+        default: fail($sformatf("unknown state %0s", state));
+      endcase
+      o = null;
+    endtask
+
+    function void target(string tname, real measured, real limit, bit at_least);
+      bit pass;
+      pass = at_least ? (measured >= limit) : (measured <= limit);
+      $display("TARGET %0s measured=%0.2f limit=%0.2f %0s", tname, measured, limit, pass ? "PASS" : "FAIL");
+      if (!pass) begin
+        fail($sformatf("target %0s missed: %0.2f against %0.2f", tname, measured, limit));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Run
+    // -------------------------------------------------------------------------
+
+    function void configure(string test);
+      int value;
+      cfg = new();
+      cfg.footprint_seed = longint'(seed);
+      case (test)
+        "rand_coherence": begin
+          cfg.footprint       = FP_SMALL;
+          cfg.footprint_lines = 12;
+          cfg.cache_lines     = 4;
+          cfg.issue_pct       = 30;
+          cfg.set_backpressure(80);
+        end
+        "rand_one_line": begin
+          cfg.footprint = FP_ONE_LINE;
+          cfg.issue_pct = 20;
+          cfg.set_backpressure(85);
+        end
+        "rand_large": begin
+          cfg.footprint       = FP_LARGE;
+          cfg.footprint_lines = 4096;
+          cfg.cache_lines     = 64;
+          cfg.max_outstanding = 16;
+          cfg.issue_pct       = 40;
+          cfg.set_backpressure(90);
+        end
+        "rand_same_set", "dr5_binv_full_sets": begin
+          cfg.footprint       = FP_SAME_SF_SET;
+          cfg.footprint_lines = 24;
+          cfg.cache_lines     = 6;
+          cfg.issue_pct       = 30;
+          cfg.set_backpressure(80);
+        end
+        "dr4_wb_victim_same_set": begin
+          cfg.footprint       = FP_SAME_SLC_SET;
+          cfg.footprint_lines = 24;
+          cfg.cache_lines     = 3;
+          cfg.issue_pct       = 40;
+          cfg.weight[ACT_EVICT] = 40;
+          cfg.weight[ACT_STORE] = 40;
+        end
+        "rand_backpressure": begin
+          cfg.footprint       = FP_SMALL;
+          cfg.footprint_lines = 32;
+          cfg.cache_lines     = 6;
+          cfg.issue_pct       = 40;
+          cfg.ready_low_max   = 24;
+          cfg.snp_delay_max   = 30;
+          cfg.set_backpressure(50);
+          cfg.mem_read_lat_min  = 20;
+          cfg.mem_read_lat_max  = 300;
+          cfg.mem_write_lat_min = 5;
+          cfg.mem_write_lat_max = 300;
+        end
+        "rand_tracker_full", "dr2_fair_background": begin
+          cfg.footprint       = FP_LARGE;
+          cfg.footprint_lines = 2048;
+          cfg.cache_lines     = 64;
+          cfg.max_outstanding = 48;
+          cfg.issue_pct       = 90;
+          cfg.weight[ACT_LOAD]  = 0;
+          cfg.weight[ACT_STORE] = 5;
+          cfg.rsp_ready_pct   = 70;
+          cfg.mem_read_lat_min = 120;
+          cfg.mem_read_lat_max = 200;
+        end
+        "rand_io_mix": begin
+          cfg.footprint       = FP_SMALL;
+          cfg.footprint_lines = 16;
+          cfg.cache_lines     = 4;
+          cfg.io_active       = 1'b1;
+          cfg.io_issue_pct    = 10;
+          cfg.io_max_outstanding = 8;
+          cfg.set_backpressure(80);
+        end
+        "rand_errors": begin
+          cfg.footprint       = FP_SMALL;
+          cfg.footprint_lines = 64;
+          cfg.mem_err_pct     = 5;
+        end
+        "rand_atomics": begin
+          cfg.footprint       = FP_SMALL;
+          cfg.footprint_lines = 8;
+          cfg.atomics         = 1'b1;
+        end
+        "rand_maint", "dr6_flush_full_sf", "dr7_clean_migratory": begin
+          cfg.footprint       = (test == "dr6_flush_full_sf") ? FP_SAME_SF_SET : FP_SMALL;
+          cfg.footprint_lines = 24;
+          cfg.cache_lines     = 6;
+        end
+        "rand_reset", "rst_mid_traffic": begin
+          cfg.footprint       = FP_SMALL;
+          cfg.footprint_lines = 16;
+          cfg.issue_pct       = 30;
+        end
+        "lat_slc_hit", "lat_forward": begin
+          cfg.snp_delay_max   = 0;
+          cfg.final_readback  = 1'b0;
+        end
+        "bw_slc_hit": begin
+          cfg.dat_ready_pct   = 90;
+          cfg.cache_lines     = 64;
+          cfg.max_outstanding = 64;
+          cfg.final_readback  = 1'b0;
+        end
+        "fair_one_line", "fair_one_line_atomic": begin
+          cfg.snp_delay_max   = 0;
+          cfg.cache_lines     = 4;
+        end
+        "dr9_wb_reorder": begin
+          cfg.mem_write_lat_min = 2;
+          cfg.mem_write_lat_max = 300;
+        end
+        "dr10_atomic_fill_order": begin
+          cfg.mem_read_lat_min = 8;
+          cfg.mem_read_lat_max = 220;
+        end
+        default: ;
+      endcase
+
+      // Knobs a test list line may override
+      if ($value$plusargs("cycles=%d", value)) cfg.run_cycles = longint'(value);
+      if ($value$plusargs("ready=%d", value)) cfg.set_backpressure(value);
+      if ($value$plusargs("watchdog=%d", value)) cfg.watchdog_cycles = longint'(value);
+      if ($value$plusargs("lines=%d", value)) cfg.footprint_lines = value;
+      if ($value$plusargs("verbose=%d", value)) lhn_log::verbosity = value;
+    endfunction
+
+    task run(string test);
+      name = test;
+      configure(test);
+      $display("test %0s seed %0d: %0s", test, seed, cfg.str());
+      env = new(cfg, longint'(seed));
+      env.start();
+      if (test == "rst_first_cycle") begin
+        rst_first_cycle();
+        env.end_test();
+        return;
+      end
+      env.wait_init();
+      case (test)
+        "dt_reads":               dt_reads();
+        "dt_upgrades":            dt_upgrades();
+        "dt_evictions":           dt_evictions();
+        "dt_writes":              dt_writes();
+        "dt_atomics":             dt_atomics();
+        "dt_read_once":           dt_read_once();
+        "dt_binv":                dt_binv();
+        "dt_maint":               dt_maint();
+        "dt_failed":              dt_failed();
+        "cc_racing_upgrades":     cc_racing_upgrades();
+        "cc_wb_cross_fwd":        cc_wb_cross_fwd(1'b0);
+        "cc_wb_cross_once_clean": cc_wb_cross_fwd(1'b1);
+        "cc_binv_reader":         cc_binv_reader();
+        "cc_io_ptl_dirty":        cc_io_ptl_dirty();
+        "cc_cas_15_sharers":      cc_cas_15_sharers();
+        "dr1_upgrade_from_owner": dr1_upgrade_from_owner();
+        "dr2_fair_background":    fair(1'b0, 1'b1);
+        "dr4_wb_victim_same_set": dr4_wb_victim_same_set();
+        "dr5_binv_full_sets":     random_run();
+        "dr6_flush_full_sf":      maint_under_traffic(MAINT_FLUSH);
+        "dr7_clean_migratory":    dr7_clean_migratory();
+        "dr8_mem_err_write":      dr8_mem_err_write();
+        "dr9_wb_reorder":         dr9_wb_reorder();
+        "dr10_atomic_fill_order": dr10_atomic_fill_order();
+        "sr2_sf_claim":           sr2_sf_claim();
+        "sr3_maint_drain":        sr3_maint_drain();
+        "sr4_mem_err_read":       sr4_mem_err_read();
+        "perr_request":           perr_request();
+        "perr_message":           perr_message();
+        "perr_slice":             perr_slice();
+        "perr_io_burst":          perr_io_burst();
+        "reg_reset_access":       reg_reset_access();
+        "reg_maint":              reg_maint();
+        "io_bursts":              io_bursts();
+        "io_ordering":            io_ordering();
+        "io_outstanding":         io_outstanding();
+        "io_errors":              io_errors();
+        "rst_idle":               rst_idle();
+        "rst_mid_traffic":        rst_mid_traffic();
+        "rst_during_init":        rst_during_init();
+        "rand_coherence", "rand_one_line", "rand_large", "rand_same_set", "rand_backpressure",
+        "rand_tracker_full", "rand_io_mix", "rand_errors", "rand_atomics":
+                                  random_run();
+        "rand_maint":             maint_under_traffic(MAINT_CLEAN);
+        "rand_reset":             rand_reset();
+        "lat_slc_hit":            lat_slc_hit();
+        "lat_forward":            lat_forward();
+        "bw_slc_hit":             bw_slc_hit();
+        "fair_one_line":          fair(1'b0, 1'b0);
+        "fair_one_line_atomic":   fair(1'b1, 1'b0);
+        default: begin
+          fail($sformatf("no test named %0s", test));
+          $fatal(1, "unknown test");
+        end
+      endcase
+      env.end_test();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Random traffic
+    // -------------------------------------------------------------------------
+
+    task random_run();
+      env.random_traffic(1'b1);
+      env.wait_cycles(int'(cfg.run_cycles));
+      env.random_traffic(1'b0);
+      check(env.ref_home.completions > 0, "no transaction completed");
+    endtask
+
+    task rand_reset();
+      for (int round = 0; round < 3; round++) begin
+        env.random_traffic(1'b1);
+        env.wait_cycles(int'(cfg.run_cycles / 4) + int'(rng.below(500)));
+        env.reset_dut(int'(rng.range(2, 20)));
+        env.wait_init();
+      end
+      random_run();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Outcome tables
+    // -------------------------------------------------------------------------
+
+    task dt_reads();
+      lhn_laddr_t line;
+      lhn_rn_op   o;
+      int         prior;
+      string      slc_states[3] = '{"I", "SLC_CLEAN", "SLC_DIRTY"};
+
+      // R1 and R5 with an SLC miss, a clean hit and a dirty hit
+      foreach (slc_states[k]) begin
+        line = fresh_line();
+        setup(line, slc_states[k]);
+        case_row("R1", 4, OP_RD_SHARED, line);
+        release_line(line);
+        line = fresh_line();
+        setup(line, slc_states[k]);
+        prior = hits("R5");
+        run_op(4, OP_RD_UNIQUE, line, o);
+        expect_row("R5", prior);
+        check(o.rstate == ((k == 2) ? CS_M : CS_E), $sformatf("R5 on %0s granted %0s", slc_states[k], o.rstate.name()));
+        release_line(line);
+      end
+
+      // R2 and R6 on S, with and without an SLC copy
+      foreach (slc_states[k]) begin
+        string state;
+        state = (k == 0) ? "S" : (k == 1) ? "S_SLC_CLEAN" : "S_SLC_DIRTY";
+        line  = fresh_line();
+        setup(line, state);
+        case_row("R2", 4, OP_RD_SHARED, line);
+        case_row("R6", 5, OP_RD_UNIQUE, line);
+        release_line(line);
+        line = fresh_line();
+        setup(line, state);
+        case_row("R6", 2, OP_RD_UNIQUE, line);
+        release_line(line);
+      end
+
+      // Forwards
+      line = fresh_line();
+      setup(line, "O");
+      case_row("R3", 4, OP_RD_SHARED, line);
+      release_line(line);
+      line = fresh_line();
+      setup(line, "UE");
+      case_row("R4", 4, OP_RD_SHARED, line);
+      release_line(line);
+      line = fresh_line();
+      setup(line, "UM");
+      case_row("R4", 4, OP_RD_SHARED, line);
+      release_line(line);
+      line = fresh_line();
+      setup(line, "O");
+      case_row("R7", 2, OP_RD_UNIQUE, line);
+      release_line(line);
+      line = fresh_line();
+      setup(line, "O3");
+      case_row("R8", 2, OP_RD_UNIQUE, line);
+      release_line(line);
+      line = fresh_line();
+      setup(line, "O");
+      case_row("R8", 4, OP_RD_UNIQUE, line);
+      release_line(line);
+      line = fresh_line();
+      setup(line, "UE");
+      case_row("R9", 4, OP_RD_UNIQUE, line);
+      release_line(line);
+      line = fresh_line();
+      setup(line, "UM");
+      case_row("R9", 4, OP_RD_UNIQUE, line);
+      release_line(line);
+
+      // R10: a read from the recorded owner
+      line = fresh_line();
+      setup(line, "UM");
+      perr_read_from_owner(line);
+      release_line(line);
+    endtask
+
+    task perr_read_from_owner(lhn_laddr_t line);
+      lhn_req_t req;
+      lhn_rn_op o;
+      int       prior;
+      prior      = hits("R10");
+      req        = '0;
+      req.addr   = lhn_addr_of(line);
+      req.opcode = OP_RD_SHARED;
+      req.txn_id = 6'd63;
+      o = env.rn[1].issue_raw(req, 1'b1);
+      env.wait_op(o);
+      check(o.got_error, "RD_SHARED from the owner was not answered RSPO_ERROR");
+      expect_row("R10", prior);
+    endtask
+
+    task dt_upgrades();
+      lhn_laddr_t line;
+      lhn_rn_op   o;
+      line = fresh_line();
+      setup(line, "S");
+      case_row("U1", 1, OP_UPGRADE, line);
+      release_line(line);
+      line = fresh_line();
+      setup(line, "O");
+      case_row("U2", 1, OP_UPGRADE, line);
+      release_line(line);
+      line = fresh_line();
+      setup(line, "O");
+      case_row("U3", 2, OP_UPGRADE, line);
+      release_line(line);
+      line = fresh_line();
+      setup(line, "UE");
+      case_row("U4", 1, OP_UPGRADE, line);
+      release_line(line);
+      line = fresh_line();
+      setup(line, "S");
+      run_op(3, OP_UPGRADE, line, o);
+      check(o.got_fail, "UPGRADE from a non-holder did not fail");
+      release_line(line);
+    endtask
+
+    // Sixteen dirty lines of one SLC set, so that the next fill needs a victim
+    task fill_slc_set(lhn_laddr_t line);
+      for (int k = 1; k <= SLC_WAYS; k++) begin
+        lhn_laddr_t other;
+        other = line;
+        other[LINE_ADDR_WIDTH-1:SLC_SET_WIDTH] = line[LINE_ADDR_WIDTH-1:SLC_SET_WIDTH] + (LINE_ADDR_WIDTH - SLC_SET_WIDTH)'(k * 64);
+        other = lhn_make_line(lhn_slice_of_line(line), other[13:0], other[41:14]);
+        do_op(5 + k % 8, OP_RD_UNIQUE, other);
+        store(5 + k % 8, other);
+        do_op(5 + k % 8, OP_WB_DIRTY, other);
+      end
+    endtask
+
+    task dt_evictions();
+      lhn_laddr_t line;
+      lhn_rn_op   a;
+      lhn_rn_op   b;
+      for (int full = 0; full < 2; full++) begin
+        line = fresh_line();
+        if (full != 0) fill_slc_set(line);
+        setup(line, "UM");
+        case_row("E1", 1, OP_WB_DIRTY, line);
+        line = fresh_line();
+        if (full != 0) fill_slc_set(line);
+        setup(line, "O");
+        case_row("E1", 1, OP_WB_DIRTY, line);
+        release_line(line);
+        line = fresh_line();
+        setup(line, "O");
+        case_row("E1", 1, OP_EVICT, line);
+        release_line(line);
+        line = fresh_line();
+        if (full != 0) fill_slc_set(line);
+        setup(line, "UE");
+        case_row("E2", 1, OP_WB_CLEAN, line);
+      end
+      line = fresh_line();
+      setup(line, "SLC_CLEAN");
+      do_op(1, OP_RD_SHARED, line);
+      case_row("E3", 1, OP_WB_CLEAN, line);
+      line = fresh_line();
+      setup(line, "UE");
+      case_row("E4", 1, OP_EVICT, line);
+      line = fresh_line();
+      setup(line, "S");
+      case_row("E5", 2, OP_EVICT, line);
+      release_line(line);
+      line = fresh_line();
+      setup(line, "O");
+      case_row("E5", 2, OP_WB_CLEAN, line);
+      release_line(line);
+
+      // E6: the eviction is overtaken by an INV of a request accepted in the same cycle at a lower port
+      line = fresh_line();
+      do_op(5, OP_RD_SHARED, line);
+      do_op(6, OP_RD_SHARED, line);
+      a = env.rn[3].issue(OP_RD_UNIQUE, line);
+      b = env.rn[5].issue(OP_EVICT, line);
+      env.wait_op(a);
+      env.wait_op(b);
+      check(hits("E6") > 0, "row E6 was not reached");
+      release_line(line);
+    endtask
+
+    task write_case(string row, string state, int port, bit full, bit [63:0] be);
+      lhn_laddr_t line;
+      lhn_rn_op   o;
+      int         prior;
+      line  = fresh_line();
+      setup(line, state);
+      prior = hits(row);
+      o     = env.rn[port].issue_write(line, full, rng.line(), be);
+      env.wait_op(o);
+      expect_row(row, prior);
+      do_op(7, OP_RD_SHARED, line);
+      release_line(line);
+    endtask
+
+    task dt_writes();
+      bit [63:0] masks[4] = '{64'h0000_0000_00FF_FF0F, 64'h0, 64'hFFFF_FFFF_FFFF_FFFF, 64'h8000_0001_0000_0000};
+      foreach (masks[k]) begin
+        write_case("W1", "I", 4, 1'b0, masks[k]);
+        write_case("W1", "SLC_DIRTY", 4, 1'b0, masks[k]);
+        write_case("W2", "S", 4, 1'b0, masks[k]);
+        write_case("W3", "O", 4, 1'b0, masks[k]);
+        write_case("W3", "O3", 4, 1'b0, masks[k]);
+        write_case("W4", "UE", 4, 1'b0, masks[k]);
+        write_case("W4", "UM", 4, 1'b0, masks[k]);
+      end
+      write_case("W5", "I", 4, 1'b1, '1);
+      write_case("W5", "SLC_CLEAN", 4, 1'b1, '1);
+      write_case("W6", "S", 4, 1'b1, '1);
+      write_case("W6", "O", 4, 1'b1, '1);
+      write_case("W6", "UM", 4, 1'b1, '1);
+    endtask
+
+    // Operand of an atomic chosen from the line's value at home, so that CAS
+    // can be made to match
+    function bit [127:0] atomic_operand(lhn_laddr_t line, int offset, lhn_atomic_op_e aop,
+                                        lhn_atomic_size_e size, bit match);
+      bit [63:0] current;
+      bit [63:0] swap;
+      current = '0;
+      if (env.ref_home.lines.exists(line)) begin
+        current = lhn_atomic_read(env.ref_home.lines[line].home[0].data, lhn_addr_of(line) | 48'(offset), size);
+      end else begin
+        current = lhn_atomic_read(env.store.read(line), lhn_addr_of(line) | 48'(offset), size);
+      end
+      swap = rng.next();
+      if (aop != ATOMIC_CAS) return {rng.next(), rng.next()};
+      if (size == ATOMIC_SIZE_32) return {64'h0, swap[31:0], match ? current[31:0] : ~current[31:0]};
+      return {swap, match ? current : ~current};
+    endfunction
+
+    task atomic_case(string row, string state, lhn_atomic_op_e aop, lhn_atomic_size_e size, bit match);
+      lhn_laddr_t line;
+      lhn_rn_op   o;
+      int         prior;
+      int         offset;
+      line   = fresh_line();
+      setup(line, state);
+      offset = int'(rng.below(LINE_BYTES / lhn_atomic_bytes(size))) * lhn_atomic_bytes(size);
+      prior  = hits(row);
+      o = env.rn[4].issue_atomic(line, offset, aop, size, atomic_operand(line, offset, aop, size, match));
+      env.wait_op(o);
+      expect_row(row, prior);
+      do_op(7, OP_RD_SHARED, line);
+      release_line(line);
+    endtask
+
+    task dt_atomics();
+      string rows[4]   = '{"A1", "A2", "A3", "A4"};
+      string states[4] = '{"I", "S", "O", "UM"};
+      for (int op = 0; op <= int'(ATOMIC_CAS); op++) begin
+        for (int size = 0; size < 2; size++) begin
+          foreach (rows[k]) atomic_case(rows[k], states[k], lhn_atomic_op_e'(op), lhn_atomic_size_e'(size), 1'b1);
+        end
+      end
+      atomic_case("A1", "SLC_DIRTY", ATOMIC_CAS, ATOMIC_SIZE_64, 1'b0);
+      atomic_case("A2", "S", ATOMIC_CAS, ATOMIC_SIZE_32, 1'b0);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // I/O port helpers
+    // -------------------------------------------------------------------------
+
+    task io_line(bit is_write, lhn_laddr_t line, int id, bit sparse = 1'b0);
+      lhn_io_burst b;
+      b = env.io.make(is_write, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, id, sparse);
+      env.io.submit(b);
+      env.wait_burst(b);
+    endtask
+
+    task dt_read_once();
+      string states[5] = '{"I", "S", "O", "UE", "UM"};
+      string rows[5]   = '{"O1", "O1", "O2", "O3", "O3"};
+      foreach (states[k]) begin
+        lhn_laddr_t line;
+        line = fresh_line();
+        setup(line, states[k]);
+        io_line(1'b0, line, k);
+        if (k >= 2) check(hits(rows[k]) > 0, $sformatf("row %0s was not reached", rows[k]));
+        release_line(line);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Back-invalidation
+    // -------------------------------------------------------------------------
+
+    // Line k of one SF set of one slice
+    function lhn_laddr_t sf_set_line(int slice, bit [10:0] set, int k);
+      return lhn_make_line(slice, {3'(k), set}, 28'(k >> 1) + 28'h0300);
+    endfunction
+
+    task dt_binv();
+      string states[3] = '{"S", "O", "UE"};
+      string rows[3]   = '{"B1", "B2", "B3"};
+      foreach (states[k]) begin
+        int prior;
+        prior = hits(rows[k]);
+        for (int i = 0; i <= SF_WAYS; i++) begin
+          lhn_laddr_t line;
+          line = sf_set_line(k + 1, 11'h2C3 + 11'(k), i);
+          case (states[k])
+            "S": begin
+              do_op(i % 8, OP_RD_SHARED, line);
+              do_op(8 + i % 8, OP_RD_SHARED, line);
+            end
+            "O": begin
+              do_op(i % 8, OP_RD_UNIQUE, line);
+              store(i % 8, line);
+              do_op(8 + i % 8, OP_RD_SHARED, line);
+            end
+            default: do_op(i % 16, OP_RD_SHARED, line);
+          endcase
+        end
+        env.wait_cycles(50);
+        check(hits(rows[k]) > prior, $sformatf("row %0s: no back-invalidation of a full SF set", rows[k]));
+        foreach (env.rn[p]) env.rn[p].evict_all();
+        env.quiesce();
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Maintenance through the registers
+    // -------------------------------------------------------------------------
+
+    task maint(lhn_maint_op_e op, lhn_laddr_t base, lhn_laddr_t limit, bit wait_done = 1'b1);
+      bit                      err;
+      bit [APB_DATA_WIDTH-1:0] status;
+      bit [PA_WIDTH-1:0]       base_addr;
+      bit [PA_WIDTH-1:0]       limit_addr;
+      base_addr  = lhn_addr_of(base);
+      limit_addr = lhn_addr_of(limit);
+      env.ref_home.maint_touch(base, limit, op == MAINT_FLUSH);
+      env.apb_write(REG_MAINT_BASE_LO, base_addr[31:0], err);
+      check(!err, "MAINT_BASE_LO write refused");
+      env.apb_write(REG_MAINT_BASE_HI, {16'h0, base_addr[47:32]}, err);
+      env.apb_write(REG_MAINT_LIM_LO, limit_addr[31:0], err);
+      env.apb_write(REG_MAINT_LIM_HI, {16'h0, limit_addr[47:32]}, err);
+      env.apb_write(REG_MAINT_CTRL, 32'h10 | 32'(op), err);
+      check(!err, "maintenance start refused");
+      if (!wait_done) return;
+      for (int i = 0; i < 200000; i++) begin
+        env.apb_read(REG_MAINT_STATUS, status, err);
+        if (status[1]) break;
+        env.wait_cycles(20);
+      end
+      check(status[1] && !status[0], $sformatf("maintenance did not finish, status %08h", status));
+      env.ref_home.maint_touch(base, limit, op == MAINT_FLUSH);
+    endtask
+
+    // After a clean with no traffic, memory holds every line's value
+    task check_memory_clean(lhn_laddr_t base, lhn_laddr_t limit, bit all);
+      foreach (env.ref_home.lines[a]) begin
+        lhn_ref_line rec;
+        bit          ok;
+        rec = env.ref_home.lines[a];
+        if (!all && !(a >= base && a < limit)) continue;
+        if (rec.view.sf == SF_U && (rec.view.hv[rec.view.owner] == HV_M || rec.view.hv[rec.view.owner] == HV_EM)) begin
+          if (env.rn[rec.view.owner].state_of(a) == CS_M) begin
+            fail($sformatf("line %0s still M in port %0d after the clean", lhn_addr_str(a), rec.view.owner));
+            continue;
+          end
+        end
+        ok = 1'b0;
+        foreach (rec.home[i]) if (rec.home[i].matches_bytes(env.store.read(a), '1)) ok = 1'b1;
+        if (!ok) fail($sformatf("memory of line %0s is %0s after the clean, the line holds %0s", lhn_addr_str(a),
+                                lhn_line_str(env.store.read(a)), rec.home[0].str()));
+      end
+    endtask
+
+    task dt_maint();
+      lhn_laddr_t lines[8];
+      string      states[8] = '{"I", "S", "O", "UE", "UM", "SLC_DIRTY", "SLC_CLEAN", "S_SLC_DIRTY"};
+      foreach (lines[k]) begin
+        lines[k] = lhn_make_line(k % NUM_SLICES, 14'(k * 3 + 1), 28'h0500);
+        setup(lines[k], states[k]);
+      end
+
+      // CLEAN of the whole range, then CLEAN_INV of half of it
+      maint(MAINT_CLEAN, 42'h0, 42'h3FF_FFFF_FFFF);
+      check_memory_clean(42'h0, 42'h3FF_FFFF_FFFF, 1'b1);
+      check(hits("C2") > 0 && hits("C3") > 0, "rows C2 and C3 were not reached");
+      maint(MAINT_CLEAN_INV, lines[0], lines[4]);
+      env.wait_cycles(10);
+
+      // Empty range and FLUSH
+      maint(MAINT_CLEAN, lines[3], lines[3]);
+      foreach (lines[k]) release_line(lines[k]);
+      foreach (lines[k]) setup(lines[k], "O");
+      maint(MAINT_FLUSH, 0, 0);
+      check_memory_clean(0, 0, 1'b1);
+      foreach (lines[k]) begin
+        foreach (env.rn[p]) check(env.rn[p].state_of(lines[k]) == CS_I, $sformatf("port %0d keeps a line after FLUSH", p));
+      end
+    endtask
+
+    task maint_under_traffic(lhn_maint_op_e op);
+      env.random_traffic(1'b1);
+      env.wait_cycles(2000);
+      maint(op, 42'h0, 42'h3FF_FFFF_FFFF);
+      env.wait_cycles(2000);
+      env.random_traffic(1'b0);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Failed transactions
+    // -------------------------------------------------------------------------
+
+    function int slice_of_l(lhn_laddr_t line);
+      return lhn_slice_of_line(line);
+    endfunction
+
+    task dt_failed();
+      lhn_laddr_t line;
+      lhn_rn_op   o;
+
+      // R1 and R5 with a failed memory read
+      line = fresh_line();
+      env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_SLVERR);
+      run_op(4, OP_RD_SHARED, line, o);
+      check(o.rerr == 2'b11 && o.rstate == CS_I, "R1 with SLVERR was not failed");
+      do_op(4, OP_RD_SHARED, line);
+      release_line(line);
+      line = fresh_line();
+      env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_DECERR);
+      run_op(4, OP_RD_UNIQUE, line, o);
+      check(o.rerr == 2'b11 && o.rstate == CS_I, "R5 with DECERR was not failed");
+
+      // R6 from a sharer loses its copy
+      line = fresh_line();
+      setup(line, "S");
+      env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_SLVERR);
+      run_op(2, OP_RD_UNIQUE, line, o);
+      check(o.rerr == 2'b11 && env.rn[2].state_of(line) == CS_I, "R6 with a failed read kept the copy");
+      release_line(line);
+
+      // W1 on failed base data answers RSPO_ERROR
+      line = fresh_line();
+      env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_SLVERR);
+      o = env.rn[4].issue_write(line, 1'b0, rng.line(), 64'h0000_0000_0000_FFFF);
+      o.expect_error = 1'b1;
+      env.wait_op(o);
+      check(o.got_error, "W1 on a failed read was not answered RSPO_ERROR");
+      do_op(5, OP_RD_SHARED, line);
+      release_line(line);
+
+      // A poisoned write beat is read back poisoned
+      line = fresh_line();
+      o = env.rn[4].issue_write(line, 1'b0, rng.line(), '1);
+      o.wpoison = 2'b01;
+      env.wait_op(o);
+      run_op(5, OP_RD_SHARED, line, o);
+      check(o.rpoison == 2'b01, $sformatf("poisoned beat read back with poison %02b", o.rpoison));
+      release_line(line);
+    endtask
+
+    task dr8_mem_err_write();
+      lhn_laddr_t line;
+      lhn_rn_op   o;
+      bit [63:0]  masks[3] = '{64'h0000_0000_0000_00FF, 64'h0000_0000_FFFF_FFFF, 64'h0F0F_0000_0000_0000};
+      foreach (masks[k]) begin
+        line = fresh_line();
+        env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_SLVERR);
+        o = env.rn[4].issue_write(line, 1'b0, rng.line(), masks[k]);
+        o.expect_error = 1'b1;
+        env.wait_op(o);
+        check(o.got_error, "partial write on a failed read was not answered RSPO_ERROR");
+        run_op(5, OP_RD_SHARED, line, o);
+        check(o.rpoison != 0, "merged line of a failed read is not poisoned");
+        release_line(line);
+      end
+      if (cfg.atomics) begin
+        line = fresh_line();
+        env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_SLVERR);
+        o = env.rn[4].issue_atomic(line, 8, ATOMIC_ADD, ATOMIC_SIZE_64, 128'h1);
+        env.wait_op(o);
+        check(o.old_err && o.old_poison, "atomic on a failed read did not fail");
+      end
+    endtask
+
+    task sr4_mem_err_read();
+      lhn_laddr_t line;
+      lhn_rn_op   o;
+      string      states[3] = '{"I", "I", "S"};
+      lhn_opcode_e ops[3]   = '{OP_RD_SHARED, OP_RD_UNIQUE, OP_RD_UNIQUE};
+      foreach (states[k]) begin
+        line = fresh_line();
+        setup(line, states[k]);
+        env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_SLVERR);
+        run_op(k == 2 ? 2 : 4, ops[k], line, o);
+        check(o.rerr == 2'b11 && o.rpoison == 2'b11 && o.rstate == CS_I, "failed read not answered in state I");
+        run_op(k == 2 ? 2 : 4, OP_RD_SHARED, line, o);
+        check(o.rerr == 0, "the read after the failed one failed too");
+        release_line(line);
+      end
+      if (cfg.io_active || $test$plusargs("io")) begin
+        line = fresh_line();
+        env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_SLVERR);
+        io_line(1'b0, line, 3);
+      end
+    endtask
+
+    task dr9_wb_reorder();
+      lhn_laddr_t line;
+      line = fresh_line();
+      for (int round = 0; round < 6; round++) begin
+        do_op(1, OP_RD_UNIQUE, line);
+        store(1, line);
+        do_op(1, OP_WB_DIRTY, line);
+        fill_slc_set(line);
+      end
+      check(env.mem[slice_of_l(line)].b_reorders > 0, "the memory model never completed writes out of order");
+    endtask
+
+    task dr10_atomic_fill_order();
+      string states[3] = '{"I", "SLC_DIRTY", "UM"};
+      for (int round = 0; round < 8; round++) begin
+        foreach (states[k]) atomic_case(k == 0 ? "A1" : (k == 1) ? "A1" : "A4", states[k],
+                                        lhn_atomic_op_e'(rng.below(10)), lhn_atomic_size_e'(rng.below(2)), 1'b1);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Corner cases of the requirements
+    // -------------------------------------------------------------------------
+
+    task cc_racing_upgrades();
+      for (int gap = 0; gap < 3; gap++) begin
+        lhn_laddr_t line;
+        lhn_rn_op   a;
+        lhn_rn_op   b;
+        int         fails;
+        line = fresh_line();
+        setup(line, "S");
+        a = env.rn[1].issue(OP_UPGRADE, line);
+        a.store_after = 1'b1;
+        env.wait_cycles(gap);
+        b = env.rn[2].issue(OP_UPGRADE, line);
+        b.store_after = 1'b1;
+        env.wait_op(a);
+        env.wait_op(b);
+        fails = int'(a.got_fail) + int'(b.got_fail);
+        check(fails == 1, $sformatf("racing upgrades with gap %0d: %0d failed", gap, fails));
+        env.quiesce();
+        check(env.rn[1].state_of(line) == CS_M || env.rn[2].state_of(line) == CS_M,
+              "the loser's RD_UNIQUE did not end with a writable copy");
+        release_line(line);
+      end
+    endtask
+
+    task cc_wb_cross_fwd(bit with_io_maint);
+      lhn_opcode_e readers[4] = '{OP_RD_SHARED, OP_RD_UNIQUE, OP_WR_UNIQUE_FULL, OP_WR_UNIQUE_PTL};
+      for (int order = 0; order < 2; order++) begin
+        foreach (readers[k]) begin
+          lhn_laddr_t line;
+          lhn_rn_op   wb;
+          lhn_rn_op   rd;
+          line = fresh_line();
+          do_op(5, OP_RD_UNIQUE, line);
+          store(5, line);
+          if (order == 1) wb = env.rn[5].issue(OP_WB_DIRTY, line);
+          if (readers[k] == OP_WR_UNIQUE_FULL || readers[k] == OP_WR_UNIQUE_PTL) begin
+            rd = env.rn[2].issue_write(line, readers[k] == OP_WR_UNIQUE_FULL, rng.line(), 64'h00FF_00FF_00FF_00FF);
+          end else begin
+            rd = env.rn[2].issue(readers[k], line);
+          end
+          if (order == 0) wb = env.rn[5].issue(OP_WB_DIRTY, line);
+          env.wait_op(wb);
+          env.wait_op(rd);
+          do_op(7, OP_RD_SHARED, line);
+          release_line(line);
+        end
+      end
+      if (with_io_maint) begin
+        lhn_laddr_t line;
+        lhn_rn_op   wb;
+        lhn_io_burst b;
+        line = fresh_line();
+        setup(line, "UM");
+        b  = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, 2);
+        env.io.submit(b);
+        wb = env.rn[1].issue(OP_WB_DIRTY, line);
+        env.wait_op(wb);
+        env.wait_burst(b);
+        line = fresh_line();
+        setup(line, "UM");
+        maint(MAINT_CLEAN, line, line + 1, 1'b0);
+        wb = env.rn[1].issue(OP_WB_DIRTY, line);
+        env.wait_op(wb);
+        env.wait_cycles(2000);
+      end
+    endtask
+
+    task cc_binv_reader();
+      lhn_laddr_t lines[SF_WAYS+1];
+      lhn_rn_op   ops[$];
+      cfg.cache_lines = 8;
+      foreach (lines[i]) lines[i] = sf_set_line(1, 11'h1A7, i);
+
+      // Sixteen lines in S, each read from memory by a third port so that
+      // every way has a live entry when the seventeenth line looks up
+      for (int i = 0; i < SF_WAYS; i++) begin
+        do_op(i, OP_RD_SHARED, lines[i]);
+        do_op((i + 1) % NUM_REQ_PORTS, OP_RD_SHARED, lines[i]);
+      end
+      for (int round = 0; round < 4; round++) begin
+        for (int i = 0; i < SF_WAYS; i++) ops.push_back(env.rn[(i + 2 + round) % NUM_REQ_PORTS].issue(OP_RD_SHARED, lines[i]));
+        ops.push_back(env.rn[(round * 5) % NUM_REQ_PORTS].issue(OP_RD_SHARED, lines[SF_WAYS]));
+        foreach (ops[k]) if (ops[k] != null) env.wait_op(ops[k]);
+        ops.delete();
+        env.quiesce();
+        foreach (env.rn[p]) env.rn[p].evict_all();
+        env.quiesce();
+        for (int i = 0; i < SF_WAYS; i++) do_op(i, OP_RD_SHARED, lines[i]);
+      end
+      check(hits("B1") + hits("B3") > 0, "no back-invalidation happened");
+    endtask
+
+    task sr2_sf_claim();
+      lhn_laddr_t lines[SF_WAYS+1];
+      lhn_rn_op   ops[$];
+      cfg.snp_delay_max = 200;
+      foreach (lines[i]) lines[i] = sf_set_line(2, 11'h3E1, i);
+
+      // Every way holds a line whose forward waits on a slow owner
+      for (int i = 0; i < SF_WAYS; i++) do_op(i, OP_RD_SHARED, lines[i]);
+      for (int i = 0; i < SF_WAYS; i++) ops.push_back(env.rn[(i + 1) % NUM_REQ_PORTS].issue(OP_RD_SHARED, lines[i]));
+      env.wait_cycles(20);
+      ops.push_back(env.rn[3].issue(OP_RD_UNIQUE, lines[SF_WAYS]));
+      foreach (ops[k]) if (ops[k] != null) env.wait_op(ops[k]);
+      cfg.snp_delay_max = 4;
+    endtask
+
+    task cc_io_ptl_dirty();
+      string states[2] = '{"UM", "O3"};
+      foreach (states[k]) begin
+        lhn_laddr_t line;
+        line = fresh_line();
+        setup(line, states[k]);
+        io_line(1'b1, line, 1, 1'b1);
+        check(env.rn[1].state_of(line) == CS_I, "the dirty owner kept its copy");
+        do_op(6, OP_RD_SHARED, line);
+        release_line(line);
+      end
+    endtask
+
+    task cc_cas_15_sharers();
+      lhn_laddr_t line;
+      lhn_rn_op   o;
+      int         prior;
+      line = fresh_line();
+      for (int p = 1; p < NUM_REQ_PORTS; p++) do_op(p, OP_RD_SHARED, line);
+      prior = hits("A2");
+      o = env.rn[0].issue_atomic(line, 16, ATOMIC_CAS, ATOMIC_SIZE_64,
+                                 atomic_operand(line, 16, ATOMIC_CAS, ATOMIC_SIZE_64, 1'b1));
+      env.wait_op(o);
+      expect_row("A2", prior);
+      for (int p = 1; p < NUM_REQ_PORTS; p++) check(env.rn[p].state_of(line) == CS_I, $sformatf("sharer %0d kept its copy", p));
+      do_op(3, OP_RD_SHARED, line);
+    endtask
+
+    task dr1_upgrade_from_owner();
+      lhn_laddr_t line;
+      int         prior;
+      line  = fresh_line();
+      prior = hits("U2");
+      do_op(1, OP_RD_UNIQUE, line);
+      store(1, line);
+      for (int i = 0; i < 20; i++) begin
+        do_op(2, OP_RD_SHARED, line);
+        env.rn[2].load(line);
+        do_op(1, OP_UPGRADE, line);
+        store(1, line);
+      end
+      check(hits("U2") - prior == 20, $sformatf("%0d UPGRADE from O of 20 reached row U2", hits("U2") - prior));
+    endtask
+
+    task dr4_wb_victim_same_set();
+      random_run();
+      foreach (env.mem[s]) check(env.mem[s].writes_done > 0 || s != 1, "no dirty victim reached memory");
+    endtask
+
+    task dr7_clean_migratory();
+      cfg.weight[ACT_RD_SHARED] = 5;
+      cfg.weight[ACT_RD_UNIQUE] = 40;
+      cfg.weight[ACT_STORE]     = 40;
+      env.random_traffic(1'b1);
+      env.wait_cycles(1500);
+      maint(MAINT_CLEAN, 42'h0, 42'h3FF_FFFF_FFFF);
+      env.quiesce();
+      maint(MAINT_CLEAN, 42'h0, 42'h3FF_FFFF_FFFF);
+      check_memory_clean(42'h0, 42'h3FF_FFFF_FFFF, 1'b1);
+    endtask
+
+    task sr3_maint_drain();
+      lhn_laddr_t              lines[8];
+      bit [APB_DATA_WIDTH-1:0] status;
+      bit                      err;
+      foreach (lines[k]) begin
+        lines[k] = fresh_line();
+        setup(lines[k], "SLC_DIRTY");
+      end
+      foreach (env.mem[s]) env.mem[s].hold_b = 1'b1;
+      maint(MAINT_FLUSH, 0, 0, 1'b0);
+      env.wait_cycles(3000);
+      env.apb_read(REG_MAINT_STATUS, status, err);
+      check(!status[1], "DONE before the held B responses");
+      foreach (env.mem[s]) env.mem[s].hold_b = 1'b0;
+      for (int i = 0; i < 2000 && !status[1]; i++) begin
+        env.apb_read(REG_MAINT_STATUS, status, err);
+        env.wait_cycles(10);
+      end
+      check(status[1], "DONE never set after the B responses");
+      env.ref_home.maint_touch(0, 0, 1'b1);
+      check_memory_clean(0, 0, 1'b1);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Protocol errors
+    // -------------------------------------------------------------------------
+
+    task read_counter(bit [APB_ADDR_WIDTH-1:0] addr, output bit [31:0] value);
+      bit err;
+      env.apb_read(addr, value, err);
+      check(!err, $sformatf("register %03h refused", addr));
+    endtask
+
+    function bit [APB_ADDR_WIDTH-1:0] proto_count(int port);
+      return REG_PROTO_COUNT + APB_ADDR_WIDTH'(4 * port);
+    endfunction
+
+    function bit [APB_ADDR_WIDTH-1:0] capture(int cls, bit [3:0] field);
+      return REG_CAPTURE + APB_ADDR_WIDTH'(REG_CAPTURE_STRIDE * cls) + APB_ADDR_WIDTH'(field);
+    endfunction
+
+    // One illegal request, answered RSPO_ERROR and counted on its port
+    task bad_request(int port, lhn_req_t req, int cause);
+      lhn_rn_op   o;
+      bit [31:0]  before_count;
+      bit [31:0]  after_count;
+      bit [31:0]  info;
+      bit         err;
+      read_counter(proto_count(port), before_count);
+      o = env.rn[port].issue_raw(req, 1'b1);
+      if (o.raw && env.rn[port].by_id[req.txn_id] != o) begin
+        env.wait_cycles(200);
+      end else begin
+        env.wait_op(o);
+        check(o.got_error, $sformatf("cause %02h: no RSPO_ERROR", cause));
+      end
+      read_counter(proto_count(port), after_count);
+      check(after_count == before_count + 1, $sformatf("cause %02h: PROTO_COUNT[%0d] %0d -> %0d", cause, port,
+                                                       before_count, after_count));
+      read_counter(capture(int'(ERR_PROTOCOL), REG_CAPTURE_INFO), info);
+      check(info[31] && int'(info[7:0]) == cause, $sformatf("cause %02h: capture info %08h", cause, info));
+      env.apb_write(REG_ERR_STATUS, 32'(1) << ERR_PROTOCOL, err);
+    endtask
+
+    task perr_request();
+      lhn_laddr_t line;
+      lhn_req_t   req;
+      lhn_rn_op   held;
+      line = fresh_line();
+      setup(line, "S");
+      for (int code = 'hA; code <= 'hF; code++) begin
+        req        = '0;
+        req.addr   = lhn_addr_of(line);
+        req.opcode = lhn_opcode_e'(code);
+        req.txn_id = 6'(40 + code);
+        bad_request(4, req, 'h01);
+      end
+      req        = '0;
+      req.addr   = lhn_addr_of(line);
+      req.opcode = OP_READ_ONCE;
+      req.txn_id = 6'd30;
+      bad_request(4, req, 'h02);
+      req.opcode    = OP_ATOMIC;
+      req.atomic_op = lhn_atomic_op_e'(4'hC);
+      bad_request(4, req, 'h03);
+      req.atomic_op   = ATOMIC_ADD;
+      req.atomic_size = ATOMIC_SIZE_64;
+      req.addr        = lhn_addr_of(line) | 48'h4;
+      bad_request(4, req, 'h04);
+      req.atomic_size = ATOMIC_SIZE_32;
+      req.addr        = lhn_addr_of(line) | 48'h2;
+      bad_request(4, req, 'h04);
+
+      // A txn_id still in use, while its request waits on a slow snoop
+      cfg.snp_delay_max = 300;
+      held = env.rn[5].issue(OP_RD_UNIQUE, line);
+      env.wait_cycles(30);
+      req        = '0;
+      req.addr   = lhn_addr_of(fresh_line());
+      req.opcode = OP_RD_SHARED;
+      req.txn_id = 6'(held.txn_id);
+      bad_request(5, req, 'h05);
+      env.wait_op(held);
+      cfg.snp_delay_max = 4;
+
+      req        = '0;
+      req.addr   = lhn_addr_of(line);
+      req.opcode = OP_RD_SHARED;
+      req.txn_id = 6'd31;
+      req.resend = 1'b1;
+      bad_request(6, req, 'h06);
+      do_op(6, OP_RD_SHARED, line);
+    endtask
+
+    task perr_message();
+      bit [31:0] before_count;
+      bit [31:0] after_count;
+      lhn_dat_t  beat;
+      lhn_rspi_t rsp;
+      bit        err;
+
+      read_counter(proto_count(3), before_count);
+      beat        = '0;
+      beat.opcode = DAT_WRITE;
+      beat.htid   = 8'h3F;
+      beat.be     = '1;
+      env.ref_home.allow_dat[3]++;
+      env.rn[3].dati_q.push_back(beat);
+      env.rn[3].dati_fwd_snoop.push_back(-1);
+      env.wait_cycles(50);
+      read_counter(proto_count(3), after_count);
+      check(after_count == before_count + 1, "DAT_UNEXPECTED not counted");
+      env.apb_write(REG_ERR_STATUS, 32'(1) << ERR_PROTOCOL, err);
+
+      rsp        = '0;
+      rsp.opcode = RSPI_COMP_ACK;
+      rsp.htid   = 8'h3E;
+      env.ref_home.allow_ack[3]++;
+      env.rn[3].rspi_q.push_back(rsp);
+      env.wait_cycles(50);
+      read_counter(proto_count(3), after_count);
+      check(after_count == before_count + 2, "ACK_UNEXPECTED not counted");
+
+      rsp        = '0;
+      rsp.opcode = RSPI_SNP_RESP;
+      rsp.htid   = 8'h3D;
+      env.ref_home.allow_snp_resp[3]++;
+      env.rn[3].rspi_q.push_back(rsp);
+      env.wait_cycles(50);
+      read_counter(proto_count(3), after_count);
+      check(after_count == before_count + 3, "SNP_RESP_UNEXP not counted");
+
+      // The dropped messages changed no line and returned their credits
+      random_run();
+    endtask
+
+    task perr_slice();
+      lhn_laddr_t line;
+      lhn_rn_op   o;
+      bit [31:0]  before_count;
+      bit [31:0]  after_count;
+      line = fresh_line();
+      setup(line, "UM");
+      read_counter(proto_count(1), before_count);
+      perr_read_from_owner(line);
+      read_counter(proto_count(1), after_count);
+      check(after_count == before_count + 1, "READ_FROM_OWNER not counted");
+
+      // A forward answered without data
+      env.rn[1].snoop_no_data = 1'b1;
+      o = env.rn[4].issue(OP_RD_SHARED, line);
+      o.expect_error = 1'b1;
+      env.wait_op(o);
+      check(o.got_error, "forward without data was not answered RSPO_ERROR");
+      env.rn[1].snoop_no_data = 1'b0;
+      read_counter(proto_count(1), after_count);
+      check(after_count == before_count + 2, "FWD_NO_DATA not counted on the snooped port");
+    endtask
+
+    task perr_io_burst();
+      lhn_io_burst b;
+      lhn_laddr_t  line;
+      line = fresh_line();
+      b = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_INCR, 6, 1, 1);
+      b.illegal = 1'b1;
+      env.io.submit(b);
+      env.wait_burst(b);
+      b = env.io.make(1'b1, lhn_addr_of(line), AXI_BURST_WRAP, 2, 2, 1);
+      b.illegal = 1'b1;
+      env.io.submit(b);
+      env.wait_burst(b);
+      b = env.io.make(1'b0, 48'h0000_0010_0FE0, AXI_BURST_INCR, 5, 0, 1);
+      b.len = 8'd3;
+      b.illegal = 1'b1;
+      b.plan(rng);
+      env.io.submit(b);
+      env.wait_burst(b);
+      b = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_FIXED, 2, 16, 1);
+      b.illegal = 1'b1;
+      env.io.submit(b);
+      env.wait_burst(b);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Registers
+    // -------------------------------------------------------------------------
+
+    task expect_reg(bit [APB_ADDR_WIDTH-1:0] addr, bit [31:0] value);
+      bit [31:0] data;
+      bit        err;
+      env.apb_read(addr, data, err);
+      check(!err && data == value, $sformatf("register %03h reads %08h, expected %08h", addr, data, value));
+    endtask
+
+    task reg_reset_access();
+      bit [31:0] data;
+      bit        err;
+      expect_reg(REG_ID, LHN_ID_VALUE);
+      expect_reg(REG_BUILD, 32'h0040_1104);
+      expect_reg(REG_CTRL, 32'h0000_0001);
+      expect_reg(REG_INIT_STATUS, 32'h0000_000F);
+      expect_reg(REG_ERR_STATUS, 32'h0);
+      expect_reg(REG_IRQ_ENABLE, 32'h0000_000A);
+      expect_reg(REG_IRQ_STATUS, 32'h0);
+      env.apb_write(REG_ID, 32'h0, err);
+      check(!err, "write to a read-only register answered with an error");
+      expect_reg(REG_ID, LHN_ID_VALUE);
+      env.apb_read(12'h7FC, data, err);
+      check(err && data == 0, "read of an unmapped address not refused");
+      env.apb_read(12'h001, data, err);
+      check(err && data == 0, "unaligned read not refused");
+      env.apb_write(REG_INJ_CTRL, 32'h0000_0007, err);
+      check(err, "INJ_CTRL with ARRAY 3 not refused");
+      env.apb_write(REG_CTRL, 32'h0, err);
+      expect_reg(REG_CTRL, 32'h0);
+      check(env.apb.accesses > 0, "no APB access completed");
+    endtask
+
+    task reg_maint();
+      bit [31:0] data;
+      bit        err;
+      env.apb_write(REG_MAINT_CTRL, 32'h13, err);
+      check(err, "OP 3 not refused");
+      maint(MAINT_CLEAN, 42'h10, 42'h10);
+      env.apb_write(REG_MAINT_CTRL, 32'h12, err);
+      env.apb_write(REG_MAINT_BASE_LO, 32'h40, err);
+      check(err, "MAINT_BASE_LO write while busy not refused");
+      for (int i = 0; i < 100000; i++) begin
+        env.apb_read(REG_MAINT_STATUS, data, err);
+        if (data[1]) break;
+        env.wait_cycles(20);
+      end
+      check(data[1], "FLUSH did not finish");
+      expect_reg(REG_ERR_STATUS, 32'(1) << 10);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // I/O port
+    // -------------------------------------------------------------------------
+
+    task io_bursts();
+      lhn_io_burst b;
+      lhn_laddr_t  line;
+      for (int size = 0; size <= 5; size++) begin
+        line = fresh_line();
+        for (int kind = 0; kind < 3; kind++) begin
+          int len;
+          len = (kind == 2) ? 3 : int'(rng.range(0, 15));
+          b = env.io.make(1'b1, lhn_addr_of(line) | 48'(rng.below(64)) & ~((48'h1 << size) - 1),
+                          lhn_axi_burst_e'(kind), size, len, kind, 1'b1);
+          env.io.submit(b);
+          env.wait_burst(b);
+          b = env.io.make(1'b0, lhn_addr_of(line) | 48'(rng.below(64)) & ~((48'h1 << size) - 1),
+                          lhn_axi_burst_e'(kind), size, len, kind);
+          env.io.submit(b);
+          env.wait_burst(b);
+        end
+      end
+      b = env.io.make(1'b1, lhn_addr_of(fresh_line()), AXI_BURST_INCR, 5, 127, 2);
+      env.io.submit(b);
+      env.wait_burst(b);
+      b = env.io.make(1'b0, b.addr, AXI_BURST_INCR, 5, 127, 2);
+      env.io.submit(b);
+      env.wait_burst(b);
+      cfg.io_active = 1'b1;
+      cfg.io_issue_pct = 30;
+      cfg.io_max_outstanding = 16;
+      env.io.random_on = 1'b1;
+      env.wait_cycles(int'(cfg.run_cycles / 2));
+      env.io.random_on = 1'b0;
+    endtask
+
+    task io_ordering();
+      lhn_io_burst writes[4];
+      lhn_io_burst reads[4];
+      lhn_laddr_t  line;
+      line = fresh_line();
+      foreach (writes[k]) begin
+        writes[k] = env.io.make(1'b1, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, 5);
+        env.io.submit(writes[k]);
+      end
+      foreach (writes[k]) env.wait_burst(writes[k]);
+      for (int k = 1; k < 4; k++) check(writes[k].done_cycle >= writes[k-1].done_cycle, "same-ID B responses out of order");
+      io_line(1'b0, line, 6);
+      foreach (reads[k]) begin
+        reads[k] = env.io.make(1'b0, lhn_addr_of(fresh_line()), AXI_BURST_INCR, 5, 3, 7);
+        env.io.submit(reads[k]);
+      end
+      foreach (reads[k]) env.wait_burst(reads[k]);
+      for (int k = 1; k < 4; k++) check(reads[k].done_cycle > reads[k-1].done_cycle, "same-ID reads out of order");
+    endtask
+
+    task io_outstanding();
+      lhn_io_burst b[$];
+      for (int k = 0; k < 2 * IO_READS_MAX; k++) begin
+        lhn_io_burst one;
+        one = env.io.make(k % 2 == 0, lhn_addr_of(fresh_line()), AXI_BURST_INCR, 5, 1, k % 8);
+        env.io.submit(one);
+        b.push_back(one);
+      end
+      foreach (b[k]) env.wait_burst(b[k]);
+    endtask
+
+    task io_errors();
+      lhn_laddr_t  line;
+      lhn_io_burst b;
+      line = fresh_line();
+      env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_SLVERR);
+      b = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, 1);
+      env.io.submit(b);
+      env.wait_burst(b);
+      check(b.slverr, "I/O read of a failed line not answered SLVERR");
+      line = fresh_line();
+      env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_SLVERR);
+      b = env.io.make(1'b1, lhn_addr_of(line) | 48'h4, AXI_BURST_INCR, 2, 0, 1);
+      env.io.submit(b);
+      env.wait_burst(b);
+      check(b.slverr, "I/O partial write on a failed read not answered SLVERR");
+      line = fresh_line();
+      b = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, 1);
+      b.lock = 1'b1;
+      env.io.submit(b);
+      env.wait_burst(b);
+      check(!b.slverr, "exclusive read answered with an error");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Reset
+    // -------------------------------------------------------------------------
+
+    task rst_idle();
+      for (int round = 0; round < 2; round++) begin
+        env.reset_dut(5 + round * 20);
+        env.wait_init();
+        foreach (env.rn[p]) begin
+          check(env.rn[p].first_credit[0] - env.release_cycle <= 600,
+                $sformatf("port %0d: first credit %0d cycles after reset", p, env.rn[p].first_credit[0] - env.release_cycle));
+          check(!env.rn[p].credit_gap, $sformatf("port %0d: initial credits not consecutive", p));
+        end
+        expect_reg(REG_INIT_STATUS, 32'hF);
+      end
+      random_run();
+    endtask
+
+    task rst_mid_traffic();
+      env.random_traffic(1'b1);
+      env.wait_cycles(3000);
+      env.reset_dut(4);
+      env.wait_init();
+      random_run();
+    endtask
+
+    task rst_during_init();
+      env.reset_dut(4);
+      env.wait_cycles(100);
+      env.reset_dut(4);
+      env.wait_init();
+      random_run();
+    endtask
+
+    // An APB access and I/O requests from the first cycle after reset, and
+    // no credit or I/O ready before initialization has finished
+    task rst_first_cycle();
+      lhn_apb_access a;
+      lhn_io_burst   w;
+      lhn_io_burst   r;
+      longint        first_ready;
+      lhn_laddr_t    line;
+      bit [31:0]     status;
+      bit            err;
+      for (int round = 0; round < 2; round++) begin
+        env.reset_left = 6;
+        env.wait_cycles(1);
+        while (env.in_reset) env.wait_cycles(1);
+        line = fresh_line();
+        a = env.apb.post(1'b0, REG_ID, 0);
+        w = env.io.make(1'b1, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, 1);
+        r = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, 2);
+        env.io.submit(w);
+        env.io.submit(r);
+        while (!a.done) env.wait_cycles(1);
+        check(a.setup_cycle == env.release_cycle + 1, $sformatf("APB setup at %0d, reset ended at %0d",
+                                                                a.setup_cycle, env.release_cycle));
+        check(a.rdata == LHN_ID_VALUE && !a.slverr, "first APB access after reset failed");
+        first_ready = -1;
+        for (int i = 0; i < 700 && first_ready < 0; i++) begin
+          if (env.io.vif.aw_ready === 1'b1 || env.io.vif.ar_ready === 1'b1) first_ready = lhn_clock::now;
+          env.wait_cycles(1);
+        end
+        env.apb_read(REG_INIT_STATUS, status, err);
+        check(status == 32'hF, "initialization not finished 700 cycles after reset");
+        foreach (env.rn[p]) begin
+          check(env.rn[p].first_credit[0] >= 0 && env.rn[p].first_credit[0] - env.release_cycle <= 600,
+                $sformatf("port %0d: no credit within 600 cycles", p));
+        end
+        env.wait_burst(w);
+        env.wait_burst(r);
+      end
+      env.wait_init();
+      do_op(1, OP_RD_SHARED, line);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Targets
+    // -------------------------------------------------------------------------
+
+    task lat_slc_hit();
+      longint worst;
+      worst = 0;
+      for (int k = 0; k < 8; k++) begin
+        lhn_laddr_t line;
+        lhn_rn_op   o;
+        longint     reads;
+        line = fresh_line();
+        setup(line, (k % 2 == 0) ? "SLC_CLEAN" : "S_SLC_CLEAN");
+        env.wait_cycles(100);
+        reads = env.mem[slice_of_l(line)].reads_done;
+        run_op(4, OP_RD_SHARED, line, o);
+        check(env.mem[slice_of_l(line)].reads_done == reads, "the measured read went to memory");
+        if (o.first_beat_cycle - o.accept_cycle > worst) worst = o.first_beat_cycle - o.accept_cycle;
+        release_line(line);
+        env.wait_cycles(100);
+      end
+      target("lat_slc_hit", real'(worst), 18.0, 1'b0);
+    endtask
+
+    task lat_forward();
+      longint worst_port;
+      longint worst_total;
+      longint worst_margin;
+      longint owner_time;
+      worst_port   = 0;
+      worst_total  = 0;
+      worst_margin = -1000;
+      owner_time   = 0;
+      for (int k = 0; k < 8; k++) begin
+        lhn_laddr_t line;
+        lhn_rn_op   o;
+        longint     port_time;
+        longint     total;
+        line = fresh_line();
+        setup(line, (k % 2 == 0) ? "UM" : "UE");
+        env.wait_cycles(100);
+        run_op(4, OP_RD_SHARED, line, o);
+        owner_time = env.rn[1].last_fwd_beat_cycle - env.rn[1].last_fwd_snoop_cycle;
+        port_time  = o.first_beat_cycle - env.rn[1].last_fwd_beat_cycle;
+        total      = o.first_beat_cycle - o.accept_cycle;
+        if (port_time > worst_port) worst_port = port_time;
+        if (total - owner_time > worst_margin) begin
+          worst_margin = total - owner_time;
+          worst_total  = total;
+        end
+        release_line(line);
+        env.wait_cycles(100);
+      end
+      target("lat_forward", real'(worst_port), 8.0, 1'b0);
+      target("lat_forward_total", real'(worst_margin), 26.0, 1'b0);
+      $display("lat_forward: worst read %0d cycles including the owner's response time", worst_total);
+    endtask
+
+    // Every requester reads lines of its own held by the SLC, evicting each
+    // after its data, with DAT out ready 90% of cycles
+    task bw_slc_hit();
+      lhn_laddr_t own[NUM_REQ_PORTS][$];
+      longint     start_beats;
+      longint     window;
+      int         lines_per_port;
+      lines_per_port = 24;
+      foreach (own[p]) begin
+        for (int i = 0; i < lines_per_port; i++) begin
+          own[p].push_back(lhn_make_line((p + i) % NUM_SLICES, 14'(p * 64 + i), 28'h0700 + 28'(i)));
+        end
+      end
+
+      // Fill the SLC clean, every port in parallel
+      for (int i = 0; i < lines_per_port; i++) begin
+        lhn_rn_op ops[$];
+        foreach (own[p]) ops.push_back(env.rn[p].issue(OP_RD_SHARED, own[p][i]));
+        foreach (ops[k]) env.wait_op(ops[k]);
+        ops.delete();
+        foreach (own[p]) ops.push_back(env.rn[p].issue(OP_WB_CLEAN, own[p][i]));
+        foreach (ops[k]) env.wait_op(ops[k]);
+      end
+      env.quiesce();
+
+      window = 4000;
+      for (longint cycle = 0; cycle < 1000 + window; cycle++) begin
+        if (cycle == 1000) start_beats = env.mon.dato_total;
+        foreach (own[p]) begin
+          for (int i = 0; i < own[p].size(); i++) begin
+            lhn_laddr_t line;
+            line = own[p][i];
+            if (env.rn[p].by_line.exists(line)) continue;
+            if (env.rn[p].state_of(line) != CS_I) void'(env.rn[p].issue(OP_EVICT, line));
+            else if (env.rn[p].outstanding() < 16) void'(env.rn[p].issue(OP_RD_SHARED, line));
+          end
+        end
+        env.wait_cycles(1);
+      end
+      target("bw_slc_hit", real'(env.mon.dato_total - start_beats) / real'(window), 3.2, 1'b1);
+    endtask
+
+    // Sixteen RD_UNIQUE (or ATOMIC) to one line, port p arriving at t0 + p
+    task fair(bit atomic, bit background);
+      lhn_laddr_t line;
+      lhn_rn_op   ops[NUM_REQ_PORTS];
+      int         inversions;
+      int         most_retries;
+      line = lhn_make_line(2, 14'h0ABC, 28'h0900);
+      if (background) begin
+        env.random_traffic(1'b1);
+        env.wait_cycles(3000);
+      end
+      foreach (ops[p]) begin
+        if (atomic) ops[p] = env.rn[p].issue_atomic(line, 8, ATOMIC_ADD, ATOMIC_SIZE_64, 128'(p + 1));
+        else ops[p] = env.rn[p].issue(OP_RD_UNIQUE, line);
+        env.wait_cycles(1);
+      end
+      foreach (ops[p]) env.wait_op(ops[p]);
+      inversions   = 0;
+      most_retries = 0;
+      foreach (ops[p]) begin
+        if (p > 0 && ops[p].first_beat_cycle <= ops[p-1].first_beat_cycle) inversions++;
+        if (ops[p].retries > most_retries) most_retries = ops[p].retries;
+        if (p > 0 && ops[p].first_accept != ops[p-1].first_accept + 1 && !background) begin
+          fail($sformatf("arrivals not one cycle apart: port %0d at %0d, port %0d at %0d", p - 1,
+                         ops[p-1].first_accept, p, ops[p].first_accept));
+        end
+      end
+      if (background) env.random_traffic(1'b0);
+      target(atomic ? "fair_one_line_atomic" : "fair_one_line", real'(inversions), 0.0, 1'b0);
+      target(atomic ? "fair_one_line_atomic_retries" : "fair_one_line_retries", real'(most_retries), 1.0, 1'b0);
+    endtask
+
+  endclass
+
+endpackage
+
+// verilator lint_on DECLFILENAME
+// verilator lint_on UNUSEDSIGNAL

@@ -1,0 +1,202 @@
+// -----------------------------------------------------------------------------
+// tb_top.sv
+// Top-level testbench of the home node
+// -----------------------------------------------------------------------------
+
+module tb_top;
+  import lhn_pkg::*;
+  import lhn_env_pkg::*;
+  import lhn_top_test_pkg::*;
+
+  logic clk;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  lhn_ctl_if ctl (.clk(clk));
+  lhn_rn_if  rn_if[NUM_REQ_PORTS] (.clk(clk), .rst_n(ctl.rst_n));
+  lhn_axi_if mem_if[NUM_SLICES] (.clk(clk), .rst_n(ctl.rst_n));
+  lhn_axi_if io_if (.clk(clk), .rst_n(ctl.rst_n));
+  lhn_apb_if apb_if (.clk(clk), .rst_n(ctl.rst_n));
+
+  // ---------------------------------------------------------------------------
+  // Port vectors
+  // ---------------------------------------------------------------------------
+
+  logic [NUM_REQ_PORTS-1:0]        rn_hn_req_valid;
+  lhn_req_t [NUM_REQ_PORTS-1:0]    rn_hn_req;
+  logic [NUM_REQ_PORTS-1:0]        hn_rn_req_credit;
+  logic [NUM_REQ_PORTS-1:0]        rn_hn_rsp_valid;
+  lhn_rspi_t [NUM_REQ_PORTS-1:0]   rn_hn_rsp;
+  logic [NUM_REQ_PORTS-1:0]        hn_rn_rsp_credit;
+  logic [NUM_REQ_PORTS-1:0]        rn_hn_dat_valid;
+  lhn_dat_t [NUM_REQ_PORTS-1:0]    rn_hn_dat;
+  logic [NUM_REQ_PORTS-1:0]        hn_rn_dat_credit;
+  logic [NUM_REQ_PORTS-1:0]        hn_rn_snp_valid;
+  lhn_snp_t [NUM_REQ_PORTS-1:0]    hn_rn_snp;
+  logic [NUM_REQ_PORTS-1:0]        rn_hn_snp_ready;
+  logic [NUM_REQ_PORTS-1:0]        hn_rn_rsp_valid;
+  lhn_rspo_t [NUM_REQ_PORTS-1:0]   hn_rn_rsp;
+  logic [NUM_REQ_PORTS-1:0]        rn_hn_rsp_ready;
+  logic [NUM_REQ_PORTS-1:0]        hn_rn_dat_valid;
+  lhn_dat_t [NUM_REQ_PORTS-1:0]    hn_rn_dat;
+  logic [NUM_REQ_PORTS-1:0]        rn_hn_dat_ready;
+
+  logic [NUM_SLICES-1:0]           hn_mem_aw_valid;
+  lhn_axi_ax_t [NUM_SLICES-1:0]    hn_mem_aw;
+  logic [NUM_SLICES-1:0]           mem_hn_aw_ready;
+  logic [NUM_SLICES-1:0]           hn_mem_w_valid;
+  lhn_axi_w_t [NUM_SLICES-1:0]     hn_mem_w;
+  logic [NUM_SLICES-1:0]           mem_hn_w_ready;
+  logic [NUM_SLICES-1:0]           mem_hn_b_valid;
+  lhn_axi_b_t [NUM_SLICES-1:0]     mem_hn_b;
+  logic [NUM_SLICES-1:0]           hn_mem_b_ready;
+  logic [NUM_SLICES-1:0]           hn_mem_ar_valid;
+  lhn_axi_ax_t [NUM_SLICES-1:0]    hn_mem_ar;
+  logic [NUM_SLICES-1:0]           mem_hn_ar_ready;
+  logic [NUM_SLICES-1:0]           mem_hn_r_valid;
+  lhn_axi_r_t [NUM_SLICES-1:0]     mem_hn_r;
+  logic [NUM_SLICES-1:0]           hn_mem_r_ready;
+
+  for (genvar p = 0; p < NUM_REQ_PORTS; p++) begin : g_rn
+    assign rn_hn_req_valid[p]         = rn_if[p].rn_hn_req_valid;
+    assign rn_hn_req[p]               = rn_if[p].rn_hn_req;
+    assign rn_if[p].hn_rn_req_credit  = hn_rn_req_credit[p];
+    assign rn_hn_rsp_valid[p]         = rn_if[p].rn_hn_rsp_valid;
+    assign rn_hn_rsp[p]               = rn_if[p].rn_hn_rsp;
+    assign rn_if[p].hn_rn_rsp_credit  = hn_rn_rsp_credit[p];
+    assign rn_hn_dat_valid[p]         = rn_if[p].rn_hn_dat_valid;
+    assign rn_hn_dat[p]               = rn_if[p].rn_hn_dat;
+    assign rn_if[p].hn_rn_dat_credit  = hn_rn_dat_credit[p];
+    assign rn_if[p].hn_rn_snp_valid   = hn_rn_snp_valid[p];
+    assign rn_if[p].hn_rn_snp         = hn_rn_snp[p];
+    assign rn_hn_snp_ready[p]         = rn_if[p].rn_hn_snp_ready;
+    assign rn_if[p].hn_rn_rsp_valid   = hn_rn_rsp_valid[p];
+    assign rn_if[p].hn_rn_rsp         = hn_rn_rsp[p];
+    assign rn_hn_rsp_ready[p]         = rn_if[p].rn_hn_rsp_ready;
+    assign rn_if[p].hn_rn_dat_valid   = hn_rn_dat_valid[p];
+    assign rn_if[p].hn_rn_dat         = hn_rn_dat[p];
+    assign rn_hn_dat_ready[p]         = rn_if[p].rn_hn_dat_ready;
+    initial lhn_vifs::rn[p] = rn_if[p];
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_mem
+    assign mem_if[s].aw_valid = hn_mem_aw_valid[s];
+    assign mem_if[s].aw       = hn_mem_aw[s];
+    assign mem_hn_aw_ready[s] = mem_if[s].aw_ready;
+    assign mem_if[s].w_valid  = hn_mem_w_valid[s];
+    assign mem_if[s].w        = hn_mem_w[s];
+    assign mem_hn_w_ready[s]  = mem_if[s].w_ready;
+    assign mem_hn_b_valid[s]  = mem_if[s].b_valid;
+    assign mem_hn_b[s]        = mem_if[s].b;
+    assign mem_if[s].b_ready  = hn_mem_b_ready[s];
+    assign mem_if[s].ar_valid = hn_mem_ar_valid[s];
+    assign mem_if[s].ar       = hn_mem_ar[s];
+    assign mem_hn_ar_ready[s] = mem_if[s].ar_ready;
+    assign mem_hn_r_valid[s]  = mem_if[s].r_valid;
+    assign mem_hn_r[s]        = mem_if[s].r;
+    assign mem_if[s].r_ready  = hn_mem_r_ready[s];
+    initial lhn_vifs::mem[s] = mem_if[s];
+  end
+
+  initial begin
+    lhn_vifs::ctl = ctl;
+    lhn_vifs::io  = io_if;
+    lhn_vifs::apb = apb_if;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  lhn_top u_dut (
+    .clk              (clk),
+    .rst_n            (ctl.rst_n),
+    .rn_hn_req_valid  (rn_hn_req_valid),
+    .rn_hn_req        (rn_hn_req),
+    .hn_rn_req_credit (hn_rn_req_credit),
+    .rn_hn_rsp_valid  (rn_hn_rsp_valid),
+    .rn_hn_rsp        (rn_hn_rsp),
+    .hn_rn_rsp_credit (hn_rn_rsp_credit),
+    .rn_hn_dat_valid  (rn_hn_dat_valid),
+    .rn_hn_dat        (rn_hn_dat),
+    .hn_rn_dat_credit (hn_rn_dat_credit),
+    .hn_rn_snp_valid  (hn_rn_snp_valid),
+    .hn_rn_snp        (hn_rn_snp),
+    .rn_hn_snp_ready  (rn_hn_snp_ready),
+    .hn_rn_rsp_valid  (hn_rn_rsp_valid),
+    .hn_rn_rsp        (hn_rn_rsp),
+    .rn_hn_rsp_ready  (rn_hn_rsp_ready),
+    .hn_rn_dat_valid  (hn_rn_dat_valid),
+    .hn_rn_dat        (hn_rn_dat),
+    .rn_hn_dat_ready  (rn_hn_dat_ready),
+    .io_hn_aw_valid   (io_if.aw_valid),
+    .io_hn_aw         (io_if.aw),
+    .hn_io_aw_ready   (io_if.aw_ready),
+    .io_hn_w_valid    (io_if.w_valid),
+    .io_hn_w          (io_if.w),
+    .hn_io_w_ready    (io_if.w_ready),
+    .hn_io_b_valid    (io_if.b_valid),
+    .hn_io_b          (io_if.b),
+    .io_hn_b_ready    (io_if.b_ready),
+    .io_hn_ar_valid   (io_if.ar_valid),
+    .io_hn_ar         (io_if.ar),
+    .hn_io_ar_ready   (io_if.ar_ready),
+    .hn_io_r_valid    (io_if.r_valid),
+    .hn_io_r          (io_if.r),
+    .io_hn_r_ready    (io_if.r_ready),
+    .hn_mem_aw_valid  (hn_mem_aw_valid),
+    .hn_mem_aw        (hn_mem_aw),
+    .mem_hn_aw_ready  (mem_hn_aw_ready),
+    .hn_mem_w_valid   (hn_mem_w_valid),
+    .hn_mem_w         (hn_mem_w),
+    .mem_hn_w_ready   (mem_hn_w_ready),
+    .mem_hn_b_valid   (mem_hn_b_valid),
+    .mem_hn_b         (mem_hn_b),
+    .hn_mem_b_ready   (hn_mem_b_ready),
+    .hn_mem_ar_valid  (hn_mem_ar_valid),
+    .hn_mem_ar        (hn_mem_ar),
+    .mem_hn_ar_ready  (mem_hn_ar_ready),
+    .mem_hn_r_valid   (mem_hn_r_valid),
+    .mem_hn_r         (mem_hn_r),
+    .hn_mem_r_ready   (hn_mem_r_ready),
+    .apb_hn_psel      (apb_if.psel),
+    .apb_hn_penable   (apb_if.penable),
+    .apb_hn_pwrite    (apb_if.pwrite),
+    .apb_hn_paddr     (apb_if.paddr),
+    .apb_hn_pwdata    (apb_if.pwdata),
+    .apb_hn_pstrb     (apb_if.pstrb),
+    .apb_hn_pprot     (apb_if.pprot),
+    .hn_apb_pready    (apb_if.pready),
+    .hn_apb_prdata    (apb_if.prdata),
+    .hn_apb_pslverr   (apb_if.pslverr),
+    .hn_irq           (apb_if.irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reset rules of the memory and I/O ports
+  // ---------------------------------------------------------------------------
+
+  mem_reset_quiet_a : assert property (@(posedge clk)
+    !ctl.rst_n |-> hn_mem_aw_valid == 0 && hn_mem_w_valid == 0 && hn_mem_ar_valid == 0 &&
+                   hn_mem_b_ready == 0 && hn_mem_r_ready == 0);
+  io_reset_quiet_a : assert property (@(posedge clk)
+    !ctl.rst_n |-> !io_if.aw_ready && !io_if.w_ready && !io_if.ar_ready && !io_if.b_valid &&
+                   !io_if.r_valid);
+
+  // ---------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    lhn_top_tests tests;
+    string        name;
+    int unsigned  seed;
+    if (!$value$plusargs("test=%s", name)) name = "rand_coherence";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    #1;
+    tests = new(seed);
+    tests.run(name);
+  end
+
+endmodule

@@ -1,0 +1,10 @@
+-f rtl/lhn_top.f
+-f rtl/lhn_top_chk.f
++incdir+dv/env
+dv/env/lhn_ctl_if.sv
+dv/env/lhn_rn_if.sv
+dv/env/lhn_axi_if.sv
+dv/env/lhn_apb_if.sv
+dv/env/lhn_env_pkg.sv
+dv/top/lhn_top_test_pkg.sv
+dv/top/tb_top.sv
