@@ -603,10 +603,11 @@ package lhn_pkg;
     SLICE_EVT_TAG   = 3'd1,
     SLICE_EVT_DATA  = 3'd2,
     SLICE_EVT_MEM   = 3'd3,
-    SLICE_EVT_PROTO = 3'd4
+    SLICE_EVT_PROTO = 3'd4,
+    SLICE_EVT_SNOOP = 3'd5
   } lhn_slice_evt_src_e;
 
-  localparam int unsigned SLICE_EVT_SOURCES = 5;
+  localparam int unsigned SLICE_EVT_SOURCES = 6;
 
   // ---------------------------------------------------------------------------
   // Configuration to slices

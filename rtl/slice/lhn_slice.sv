@@ -141,6 +141,8 @@ module lhn_slice
   logic                       dout_fwd_ready;
 
   logic                       pipe_init_done;
+  logic                       pipe_inj_done;
+  logic                       da_inj_done;
 
   logic                       ack_valid;
   logic                       snp_rsp_valid;
@@ -264,6 +266,7 @@ module lhn_slice
     .pipe_da_req_valid        (pipe_da_req_valid),
     .pipe_da_req              (pipe_da_req),
     .da_pipe_space            (da_pipe_space),
+    .pipe_cfg_inj_done        (pipe_inj_done),
     .pipe_cfg_sf_event        (slc_cfg_event[SLICE_EVT_SF]),
     .pipe_cfg_tag_event       (slc_cfg_event[SLICE_EVT_TAG])
   );
@@ -287,7 +290,8 @@ module lhn_slice
     .fab_snp_dat         (fab_slc_dat),
     .snp_trk_done_valid  (snp_trk_done_valid),
     .snp_trk_done_entry  (snp_trk_done_entry),
-    .snp_trk_done_result (snp_trk_done_result)
+    .snp_trk_done_result (snp_trk_done_result),
+    .snp_cfg_event       (slc_cfg_event[SLICE_EVT_SNOOP])
   );
 
   // ---------------------------------------------------------------------------
@@ -317,6 +321,7 @@ module lhn_slice
     .da_dout_valid        (da_dout_valid),
     .da_dout              (da_dout),
     .dout_da_ready        (dout_da_ready),
+    .da_cfg_inj_done      (da_inj_done),
     .da_cfg_event         (slc_cfg_event[SLICE_EVT_DATA])
   );
 
@@ -399,9 +404,9 @@ module lhn_slice
   // Status
   // ---------------------------------------------------------------------------
 
-  // Maintenance and injection status are driven once their engines land
+  // Maintenance status is driven once the walk engine lands
   assign slc_cfg_status.init_done  = pipe_init_done;
-  assign slc_cfg_status.inj_done   = 1'b0;
+  assign slc_cfg_status.inj_done   = pipe_inj_done || da_inj_done;
   assign slc_cfg_status.maint_busy = 1'b0;
   assign slc_cfg_status.maint_done = mem_maint_idle;
 
