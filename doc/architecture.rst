@@ -1,0 +1,531 @@
+.. ============================================================================
+.. architecture.rst
+.. Lisburn-HN microarchitecture
+.. ============================================================================
+
+############################
+Lisburn-HN Microarchitecture
+############################
+
+.. sectnum::
+
+.. contents::
+   :local:
+   :depth: 1
+
+========
+Overview
+========
+
+Lisburn-HN is built from one slice design instantiated four times with
+strapped slice IDs 0 to 3, seventeen ports, one fabric and one configuration
+block. Every cacheable line has one home slice, chosen by the address hash,
+and that slice serializes every transaction on the line. The block runs on
+one 480 MHz clock (2.083 ns) with one reset and has no clock crossing. The
+behaviour seen at the ports and registers is specified in the Lisburn-HN
+Interface Specification, and this document describes how it is built.
+
+The block diagram is shown below.
+
+.. code-block:: text
+
+    16 requesters (REQ/RSP/DAT in, SNP/RSP/DAT out)   AXI4 I/O slave     APB4
+            |                                              |               |
+     lhn_req_port x16                                lhn_io_port      lhn_cfg
+            |_______________ ports 0..15 ______ port 16 ___|               |
+                                   |                                       |
+                              lhn_fabric   (17 -> 4 and 4 -> 17, six classes)
+                                   |                                       |
+         +------------+------------+------------+                          |
+     lhn_slice 0  lhn_slice 1  lhn_slice 2  lhn_slice 3  <-- config, events
+         |            |            |            |
+     AXI4 mem 0   AXI4 mem 1   AXI4 mem 2   AXI4 mem 3
+
+The units are listed in the following table. Each unit is a directory under
+``rtl/`` with its own file list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 12 54
+
+   * - Unit
+     - Directory
+     - Instances
+     - Contents
+   * - Requester port
+     - port
+     - 16
+     - Inbound credit accounting, REQ, RSP and DAT ingress queues, protocol
+       checks and error responses, acceptance stamps, SNP, RSP and DAT
+       egress buffers
+   * - I/O coherence port
+     - io
+     - 1
+     - AXI4 slave, burst splitting into lines, read and write tables,
+       same-ID write ordering, read reordering
+   * - Slice fabric
+     - fabric
+     - 1
+     - Six class switches with per-class, per-source queues, slice hash,
+       snoop multicast
+   * - Transaction tracker
+     - tracker
+     - 4
+     - 64 entries, address CAM and per-line chains, entry pools, retry
+       FIFOs and credit grants, line buffers and operand registers
+   * - Slice pipeline
+     - pipe
+     - 4
+     - Pass issue, SF and SLC tag arrays, pseudo-LRU, set-hazard checks,
+       decision and completion tables, victim choice
+   * - Snoop engine
+     - snoop
+     - 4
+     - Snoop queue, multicast issue, response aggregation per entry
+   * - SLC data array
+     - data
+     - 4
+     - Banked macros, SECDED per 64 bits, masked writes by
+       read-modify-write, poison
+   * - Memory interface
+     - mem
+     - 4
+     - AXI4 master, read steering by ID, 16-line write-back buffer, 32-entry
+       write table, read hazards
+   * - Atomics unit
+     - atomic
+     - 4
+     - Atomic ALU on one line, old-value return
+   * - Configuration and RAS
+     - cfg
+     - 1 block, 4 walkers
+     - APB4 registers, syndrome capture, counters, interrupt, error
+       injection, maintenance walk
+   * - Slice top
+     - slice
+     - 4
+     - Unit wiring, inbound steering, DAT out merge
+
+================
+Ports and fabric
+================
+
+Requester port
+--------------
+
+Each requester port holds a 4-entry REQ queue, a 4-entry RSP in queue and a
+4-beat DAT in queue, and returns one credit per freed entry. It checks every
+request before it leaves the port (opcode, atomic operation and alignment,
+txn_id reuse, resend without a retry) and answers an illegal request with
+ERROR itself, so no slice ever sees one. The port keeps a table of its
+requester's outstanding txn_ids and of the HTIDs that may send it data or
+acknowledgments, which lets it drop and log unexpected DAT in beats and
+COMP_ACKs. Each accepted request is stamped with the acceptance cycle
+(``STAMP_WIDTH`` bits, compared modulo 2^16) and placed in one of four REQ
+queues, one per slice, which share the port's credits.
+
+On the outbound side the port has a 2-entry SNP buffer, a 2-entry RSP out
+buffer and a 4-beat DAT out buffer. The DAT out buffer absorbs the cycles in
+which the requester holds ready low.
+
+Fabric
+------
+
+The fabric carries six message classes, each in its own switch with its own
+queue per source, so that no class ever waits on another. REQ, RSP in and
+DAT in run from 17 ports to 4 slices. SNP, RSP out and DAT out run from 4
+slices to 17 ports. REQ goes to the slice given by the hash, and RSP in and
+DAT in go to the slice named in their HTID.
+
+Each slice's REQ arbiter takes the oldest stamp among the 17 queue heads,
+ties going to the lower port, so requests to one slice are allocated in the
+order in which the ports accepted them. The other switches use round-robin
+arbiters at each output, and DAT switches arbitrate per beat. A snoop
+carries a target vector and is copied to each target port as that port
+becomes ready. The slice's snoop queue entry retires when every copy has
+gone.
+
+=====
+Slice
+=====
+
+Flow through a slice
+--------------------
+
+A request enters the tracker, which allocates an entry, links it behind any
+older entry of the same line, and presents it to the pipeline once it heads
+its line's chain and waits for nothing. The pipeline reads the SF set and
+the SLC tag set of the line in the same cycle, applies the decision table,
+updates both arrays, and hands out the entry's work directly to the units:
+snoops to the snoop engine, a memory read to the memory interface, a data
+array read, a write-back buffer slot for a dirty SLC victim, or a
+back-invalidation request to the tracker. It returns a result to the
+tracker that records the ways used, the data source, the state to grant and
+the response to send.
+
+The tracker then sequences the entry. It sends WR_GO, COMP, COMP_FAIL or
+ERROR on RSP out, receives write data and snoop data into the entry's line
+buffer, takes memory and data array fills, sends buffer data to the
+requester, and writes the buffer into the SLC or to memory. When every
+outstanding event of the entry is done, the entry either makes a second
+pass (the completion pass) to update the SF or the SLC, or frees itself and
+wakes the next entry of its chain. A COMP_ACK frees nothing unless it is the
+last event the entry waits for.
+
+Forwarded data bypasses the tracker. A DAT_FWD beat from the owner is steered
+at the slice input straight to the slice's DAT out merge, which passes it to
+the fabric within two cycles when the path is free.
+
+Tracker
+-------
+
+The tracker has 64 entries in four pools, given in the following table.
+HTID is ``{slice, entry}``.
+
+==============  =======  ==========  =======================================
+Pool            Entries  Indices     Used by
+==============  =======  ==========  =======================================
+General         50       0 to 49     Every request, evictions included
+Eviction        8        50 to 57    WB_DIRTY, WB_CLEAN and EVICT
+Back-invalid.   4        58 to 61    SF victim back-invalidations
+Maintenance     2        62 to 63    CLEAN and CLEAN_INV of the walk
+==============  =======  ==========  =======================================
+
+An address CAM compares each allocation with every live entry. A match makes
+the new entry the tail of that line's chain, so the transactions of one line
+run in allocation order. Internal entries join chains in the same way, with
+one exception: a back-invalidation created by a claim is linked directly
+behind the line's active entry, ahead of entries that have not yet looked
+up.
+
+Each entry has a 64-byte line buffer with a byte-valid mask, a
+written-byte mask and one poison flag per 64-bit word, and an operand
+register of 128 data bits and 16 byte enables for atomics. The buffers sit
+in RAM behind the RAM wrapper. Inbound write data, snoop data, memory data
+and data array reads always find their buffer, so RSP in and DAT in never
+wait on an allocation. The fill rule is given in the following table.
+
+==============  =============================================================
+Source          Effect on the line buffer
+==============  =============================================================
+Write beat      Writes its enabled bytes and marks them written and valid.
+                It always overwrites.
+Fill beat       Writes only bytes neither written nor valid, and marks them
+                valid (owner data, SLC data or memory data).
+Memory error    Marks every word poisoned and sets the entry's memory-error
+                flag.
+==============  =============================================================
+
+Poison per word follows the bytes written. A merge clears a word's poison
+only when it writes the word whole.
+
+Retry and credit grants
+-----------------------
+
+Retry is per class (general and eviction). A request without the resend
+flag is accepted only if its class has a free entry, no retried request of
+the class is waiting in the retry FIFO, and no granted reservation of the
+class is still unfilled. Otherwise it gets RETRY, and the slice appends the
+port number to the class's retry FIFO. A freed entry is reserved for the
+head of the matching FIFO and granted with CRD_GRANT. A freed general entry
+goes to the eviction FIFO when the general FIFO is empty. A resend is always
+accepted into its reserved entry and is linked in grant order. A resend
+that arrives early waits unlinked until every older reservation of its class
+has been filled, which obligation 6 bounds. Chain order is therefore
+first-arrival order and no request is retried twice. Each FIFO holds 17 x
+64 port numbers, the most that can be outstanding, in RAM.
+
+Slice pipeline
+--------------
+
+The pipeline accepts one pass per cycle. The tracker picks the oldest ready
+entry, completion passes ahead of lookups, and skips entries whose SLC set
+is held by a pass in flight or whose bank's write slot the new pass's read
+would hit. The stages are given in the following table.
+
+=====  =======================================================================
+Stage  Work
+=====  =======================================================================
+P0     Issue from the tracker
+P1     Read the SF set and SLC tag set (and pseudo-LRU) of the pass's bank,
+       request the set's way locks from the tracker
+P2     Correct ECC and compare tags
+P3     Decision table (lookup) or completion table, victim choice, one
+       address CAM query for an SF victim's line
+P4     Write the SF, tag and pseudo-LRU arrays, issue the actions and return
+       the result
+=====  =======================================================================
+
+A lookup's result is back within five cycles of its issue. Every pass
+reserves its bank's write cycle at P4, and a later pass whose P1 read would
+fall in that cycle waits. A pass whose set has an older pass in flight that
+has not yet recorded its way also waits (set-hazard check). A pass that
+cannot get a resource it needs (data array space, a write-back buffer slot,
+an SF way, a back-invalidation entry or an SLC way) is replayed, and the
+tracker wakes it on the event named in the result, never by polling.
+
+SF and SLC organization
+-----------------------
+
+The SF has 2,048 sets of 16 ways, and the SLC tags 1,024 sets of 16 ways.
+Both are single-port macros, way-sliced so that one way can be written
+without reading its set, and split into four banks by ``PA[7:6]``. A lookup
+reads all ways of one bank. The entry formats are given in the following
+table.
+
+=========  =============================================================  ======
+Array      Fields                                                         Bits
+=========  =============================================================  ======
+SF         state (2), presence (16), owner (4), tag (31), SECDED (7)      60
+SLC tag    valid (1), dirty (1), tag (32), SECDED (7)                     41
+PLRU       one 15-bit tree per SLC set, in its own array                  15
+=========  =============================================================  ======
+
+The SF state I marks an invalid way, so no separate valid bit is kept.
+Every entry that has looked up its line records its SF and SLC set and way.
+These records form per-set lock masks, and a locked way is never chosen as
+a victim.
+
+An SLC victim is evicted in the pass that chooses it. That pass invalidates
+the victim's tag and reserves the way for the fill. A dirty victim also
+takes its write-back buffer slot in that pass, which registers its address
+for the read-hazard check at once, and its data is read into the slot before
+the fill writes the way. The pass replays if no slot is free. A later lookup
+of the victim line therefore misses the SLC and waits on the write-back
+buffer. When no way of the set can be taken, data bound for the SLC is
+written to memory instead (dirty data) or dropped (clean data).
+
+The SF victim is the first invalid way, otherwise an unlocked way whose line
+has no live tracker entry, found by one CAM query. The lookup locks that way
+and allocates a back-invalidation entry for the victim line, and then
+replays. The back-invalidation heads the victim line's chain, sends
+INV_DATA to the owner and INV to the other holders, writes dirty data into
+the SLC (or to memory when the SLC set has no unlocked way) and frees the
+way, so it waits only on snoop answers and the write-back buffer. When every
+unlocked way of the set has a live entry on its line, the oldest blocked
+lookup of the set claims one way, and the back-invalidation of that way's
+line is linked directly behind the line's active entry. When it has
+finished, the claiming lookup replays and takes the way, so no lookup
+starves.
+
+The SLC is non-inclusive, and read misses do not allocate. It is filled by
+writebacks from the private caches (victim fills), by back-invalidation data,
+by partial and full writes and by atomics. An SLC copy of a line with an
+owner may be stale and is never served. It is replaced or invalidated when
+the owner gives up the line.
+
+Snoop engine
+------------
+
+The snoop engine has one queue entry per tracker entry, so it always accepts
+a request from the pipeline. A request with both forward or data targets
+and INV targets becomes two fabric messages, one per opcode, each with its
+target vector. The engine counts SNP_RESP per entry against an outstanding
+vector, counts DAT_SNOOP beats for the responses that announced data, and
+reports to the tracker once every answer and beat is in: whether data came
+home, whether data was forwarded, whether it was dirty, the state reported
+by the snooped owner, the holders left, and a protocol error for a forward
+or ONCE answered without data.
+
+Data path
+---------
+
+The SLC data array is four banks of single-port macros, one line in one
+bank. Each 64-bit word is stored with 8 SECDED check bits, 288 bits per
+beat. Reads return one beat per cycle to the slice's DAT out, to a line
+buffer or to a write-back buffer slot, corrected on the way. A masked write
+reads the affected words, corrects, merges and re-encodes them, and full
+words are written directly. An uncorrectable word is returned poisoned and
+counted. A poisoned word is stored with a reserved check pattern that reads
+back as poisoned. Requests to one bank are served in order, so a victim
+read always precedes a later fill of the same way.
+
+The slice's DAT out merge takes beats from four sources (forward
+pass-through, data array, memory and tracker) with a per-beat round-robin
+arbiter, and keeps the two beats of one line from one source in order.
+
+Memory interface
+----------------
+
+The memory interface drives the slice's AXI4 master. It issues one read per
+missing line (INCR, two 32-byte beats) with the entry index as ARID, and
+steers the data to the requester's port or to the entry's line buffer. A
+line with SLVERR or DECERR on either beat is delivered with resp_err and
+poison on both beats and state I, so beat 0 of a direct read is held until
+beat 1's response is known.
+
+Writes leave from the 16-line write-back buffer, with AWIDs from a 32-entry
+write table that holds each address until its B response. A write whose
+line is still in the table waits for that B response before its AW, so two
+writes of one line reach memory in order. A read whose line matches the
+buffer or the table waits for the B response of the line's last write.
+Write errors and poisoned data sent to memory are reported as events.
+
+Atomics unit
+------------
+
+The atomics unit takes the base line from the entry's buffer and the
+operand from the operand register, executes one operation in two pipelined
+cycles, returns the old value in one beat and writes the new line back into
+the buffer for the SLC write. A poisoned base word gives a poisoned old
+value and a poisoned result.
+
+==================
+I/O coherence port
+==================
+
+The I/O port is port 16. It has no presence bit and caches nothing. It
+splits each AXI4 burst into line requests (READ_ONCE, WR_UNIQUE_FULL or
+WR_UNIQUE_PTL) and issues them through the fabric like any port, with txn_ids
+0 to 63 naming its 64 line slots. A read table and a write table of 64
+transactions each hold the AXI state. Write strobes are collected per line
+in the line slot before the request is issued. A write transaction waits
+until every line of the previous write with the same AWID has completed,
+and its B response follows its own last line. Read data is buffered per line
+slot and returned in AR order per ARID.
+
+===========================
+Errors, RAS and maintenance
+===========================
+
+Every slice reports events from five sources (SF, tags, data, memory and
+tracker protocol checks), and every port reports its protocol errors. The
+configuration block captures the first event of each class, counts events
+per class and protocol errors per port, and drives one level interrupt from
+the status and enable registers. Injection corrupts the next code word that
+an armed slice writes to the chosen array.
+
+An uncorrectable SF or SLC tag error invalidates the way and is fatal,
+because the lines the way tracked are no longer coherent or their dirty data
+is lost.
+
+Maintenance runs on all four slices at once, each with its own walker and
+the two maintenance entries of its tracker. Each slice walks its 1,024 SLC
+set indices. For index t it reads SLC set t and SF sets t and t + 1,024 in
+back-to-back passes under one set-hazard hold, and creates a CLEAN or
+CLEAN_INV entry for every valid line in the range found there or recorded
+in those sets by a live tracker entry. A line that moves between the SLC and
+a private cache is therefore seen at its one walk. A slice reports done when
+its walk has finished and every write that was then in its write-back
+buffer or write table has its B response. Done and the interrupt follow the
+last slice.
+
+========================
+Reset and initialization
+========================
+
+``rst_n`` is asserted asynchronously and released through a two-stage
+reset synchronizer. Every control flop is reset, and datapath flops without
+reset carry explicit enables. After reset each slice writes every SF, SLC
+tag and pseudo-LRU set invalid, the four banks in parallel, in 512 cycles
+(2,048 SF sets over four banks). Until every slice has finished, the ports
+return no credit, the I/O port holds its ready outputs low and the memory
+masters are idle. The configuration block leaves reset through the same
+synchronizer two edges after ``rst_n`` rises, in time for an APB access
+whose setup phase starts in the first cycle after reset.
+
+=======
+Budgets
+=======
+
+The targets are the specification's. The path of an unloaded SLC-hit
+RD_SHARED is budgeted in the following table against the 18-cycle target,
+from acceptance at the port to the first data beat at the port.
+
+===================================================================  ======
+Step                                                                 Cycles
+===================================================================  ======
+Port ingress and fabric REQ                                          3
+Tracker CAM and allocation                                           2
+Pipeline issue, SF and tag read, ECC, compare, decision              4
+Data array read and correction                                       3
+Slice DAT out, fabric, port egress                                   3
+Total                                                                15
+===================================================================  ======
+
+The forward path is budgeted in the following table against the 8-cycle
+bound from the owner's first DAT_FWD beat at its port to that beat at the
+reader's port. The whole forwarded read must stay within 18 + 8 cycles plus
+the owner model's response time.
+
+===================================================================  ======
+Step                                                                 Cycles
+===================================================================  ======
+Owner port DAT in ingress                                            1
+Fabric DAT in                                                        2
+Slice DAT out merge (pass-through)                                   2
+Fabric DAT out                                                       2
+Reader port egress                                                   1
+Total                                                                8
+===================================================================  ======
+
+For the throughput target (3.2 beats per cycle on random SLC-hit reads with
+DAT out ready high 90% of cycles), each slice must finish 0.4 reads per
+cycle. That takes 0.4 SF reads, 0.4 SF writes and 0.4 tag reads per cycle,
+within one access per bank per cycle, and 0.8 data beats per cycle out of a
+one-beat-per-cycle data path. The DAT out fabric is estimated to saturate at
+about 0.88 beats per slice per cycle, a thin margin, and the port egress
+buffers absorb the cycles with ready low.
+
+Storage per slice is given in the following table, from the sizes of the
+package. Mbit and Kbit are 10^6 and 10^3 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 14 14
+
+   * - Array
+     - Arithmetic
+     - Bits
+     - Size
+   * - SF
+     - 2,048 sets x 16 ways x (53 + 7)
+     - 1,966,080
+     - 1.97 Mbit
+   * - SLC data
+     - 16,384 lines x 8 words x (64 + 8)
+     - 9,437,184
+     - 9.44 Mbit
+   * - SLC tags
+     - 1,024 sets x 16 ways x (34 + 7)
+     - 671,744
+     - 0.67 Mbit
+   * - Pseudo-LRU
+     - 1,024 sets x 15
+     - 15,360
+     - 15 Kbit
+   * - Line buffers
+     - 64 entries x (512 data + 64 valid + 64 written + 8 poison)
+     - 41,472
+     - 41 Kbit
+   * - Operand registers
+     - 64 entries x (128 + 16)
+     - 9,216
+     - 9 Kbit
+   * - Write-back buffer
+     - 16 lines x (512 data + 8 poison)
+     - 8,320
+     - 8 Kbit
+   * - Retry FIFOs
+     - 2 classes x 17 x 64 x 5-bit port number
+     - 10,880
+     - 11 Kbit
+   * - Total
+     -
+     - 12,160,256
+     - 12.2 Mbit
+
+The four slices hold 48.6 Mbit, all behind the RAM wrapper. Arrays over
+4,096 bits map to SRAM macros, and smaller ones to flops.
+
+===============
+Protocol models
+===============
+
+The coherence protocol is model-checked in Murphi before its RTL, with three
+requesters, one home, two lines, retries, SF evictions and I/O writes. The
+message-level model checks ownership, data, order, nothing lost or
+duplicated, and deadlock freedom, and the slice's decision and completion
+tables must match it. ``make model`` runs it outside CI. Its results, what it
+leaves out and the decisions it fixed are given in the Lisburn-HN Protocol
+Models document.

@@ -1,0 +1,189 @@
+.. ============================================================================
+.. design_review.rst
+.. Lisburn-HN design review findings and their cover
+.. ============================================================================
+
+########################
+Lisburn-HN Design Review
+########################
+
+.. sectnum::
+
+===================
+Architecture review
+===================
+
+The architecture was reviewed before any design work by reviewers who had
+only the requirements and the architecture. They worked concrete cases
+through it step by step, recomputed its budgets, and reported only faults
+that they could show with a failing case. Each finding, its severity, the
+fix made in the architecture and the test or run that covers it are given in
+the following table. The tests named are in the test plan (Lisburn-HN
+Verification Plan), and none of them exists yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 9 29 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - UPGRADE from the owner in O was a protocol error. Core A holds X in
+       M, core B reads X so A goes to O, A stores and sends UPGRADE, gets
+       ERROR, and can never write X again without a writeback.
+     - critical
+     - Only RD_SHARED and RD_UNIQUE from the recorded owner are errors.
+       UPGRADE from O invalidates the other sharers and is answered COMP(M)
+       (interface rows U2 and U3).
+     - No test yet (planned: dr1_upgrade_from_owner, and the same case in
+       the message-level model)
+   * - DR-2
+     - Resends were chained in resend order. A and B were retried in that
+       order, B resent first and was chained ahead of A. A new request that
+       arrived after the retry FIFO emptied but before A resent was also
+       accepted ahead of A.
+     - major
+     - Unfilled reservations count as waiting retries, so new requests are
+       retried. Resends are linked in grant order.
+     - No test yet (planned: dr2_fair_background)
+   * - DR-3
+     - The fabric's round-robin REQ arbiter reordered requests accepted one
+       cycle apart at different ports, so requests to one line did not
+       complete in first-arrival order even on an idle block.
+     - major
+     - Requests are stamped at port acceptance, each port keeps one REQ
+       queue per slice, and each slice allocates oldest stamp first.
+     - No test yet (planned: fair_one_line)
+   * - DR-4
+     - An SLC victim way was claimed at lookup but its line stayed hittable
+       until the fill. A WB_DIRTY of the victim line hit the claimed way,
+       both fills wrote it, and dirty data was lost.
+     - critical
+     - The pass that chooses a victim invalidates its tag, reserves the way
+       and registers a dirty victim in the write-back buffer at once.
+     - No test yet (planned: dr4_wb_victim_same_set and rand_same_set)
+   * - DR-5
+     - A back-invalidation could wait on the lookups it served. Its victim
+       line had queued entries that later needed an SF way, and its dirty
+       data needed an SLC way locked by the waiting lookups.
+     - major
+     - A victim is chosen only if no live entry is on its line, and
+       back-invalidation data goes to memory when the SLC set has no
+       unlocked way.
+     - No test yet (planned: dr5_binv_full_sets, watchdog on)
+   * - DR-6
+     - Maintenance and back-invalidation shared four internal entries. A
+       flush took all four, its entries waited behind reads that needed a
+       back-invalidation entry, and the slice hung.
+     - major
+     - Separate pools of 4 back-invalidation, 2 maintenance and 50 general
+       entries.
+     - No test yet (planned: dr6_flush_full_sf, watchdog on)
+   * - DR-7
+     - The maintenance walk read all SF sets and then all SLC sets. A dirty
+       line that moved from the SLC to a core between the two walks was
+       never cleaned, and done was raised with memory stale.
+     - major
+     - The walk reads SLC set t and SF sets t and t + 1,024 under one hold
+       and includes lines held by live entries.
+     - No test yet (planned: dr7_clean_migratory)
+   * - DR-8
+     - A memory read error on the base data of a partial write left dirty,
+       well-encoded wrong data in the SLC and an OKAY response.
+     - major
+     - Memory errors poison the line buffer, a merge clears poison only on
+       words written whole, and the write or atomic is answered ERROR (SLVERR
+       at the I/O port).
+     - No test yet (planned: dr8_mem_err_write)
+   * - DR-9
+     - Two writebacks of one line could reach memory out of order, because
+       they used different AXI IDs and only reads were checked against the
+       write table.
+     - major
+     - A write of a line still in the write table waits for its B response.
+     - No test yet (planned: dr9_wb_reorder)
+   * - DR-10
+     - An atomic's operand had no storage of its own. It landed in the line
+       buffer, and the memory fill either skipped those bytes or overwrote
+       the operand, giving a wrong old value and result.
+     - critical
+     - A per-entry operand register, and a written-byte mask so that base
+       data never overwrites written bytes.
+     - No test yet (planned: dr10_atomic_fill_order)
+   * - DR-11
+     - Field widths did not add up. The SF entry counted a separate valid
+       bit (54 bits), the SLC tags were sized at 0.75 Mbit, and the masks
+       were not counted.
+     - minor
+     - The SF state I marks an invalid way, and the storage figures were
+       recomputed (Lisburn-HN Microarchitecture, section 9).
+     - None needed
+
+The review also worked these cases without finding a fault: racing
+upgrades, a dirty writeback crossing each snoop type, a back-invalidation of
+a line that another port is reading, COMP_ACK keeping later snoops behind
+the data, the SLC-hit latency budget, the forward bounds, the tracker size
+against the memory round trip, the AXI outstanding limits, and the logic
+depth of the CAM, SECDED, arbiters and atomic ALU at 480 MHz. It rated the
+DAT out fabric's margin for the throughput target as thin (about 0.88 beats
+per slice per cycle against 0.8 needed), so that target must be measured
+early.
+
+=============
+Second review
+=============
+
+A second review of the architecture found four cases that it did not settle. The
+rules that now settle them are part of the specification. They are given in
+the following table, with the state of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 31 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - SR-1
+     - CLEAN and CLEAN_INV had no decision-table rows. A CLEAN of a line
+       whose owner holds newer data than a stale SLC copy could leave that
+       copy in the SLC, or write it to memory after the owner's data.
+     - major
+     - Interface rows C1 to C3 and I1 to I3. Owner data goes to memory only
+       and the SLC copy is invalidated in the same transaction. Without
+       owner data a dirty SLC copy is written and marked clean.
+     - No test yet (planned: dt_maint). The maintenance engine is not built
+       yet.
+   * - SR-2
+     - A lookup that needed an SF way in a set where every unlocked way's
+       line had a live entry replayed for as long as new requests kept those
+       lines busy, so it could starve.
+     - major
+     - The oldest blocked lookup of the set claims a way, and the
+       back-invalidation of that way's line is linked directly behind the
+       line's active entry.
+     - No test yet (planned: sr2_sf_claim). The claim is not built yet.
+   * - SR-3
+     - A maintenance operation could report done while dirty lines it had
+       cleaned still sat in the write-back buffer, so memory read by another
+       path was stale.
+     - major
+     - A slice reports done only after its walk and after every write then
+       in its write-back buffer or write table has its B response.
+     - No test yet (planned: sr3_maint_drain). The maintenance engine is
+       not built yet.
+   * - SR-4
+     - A read whose memory read failed had no defined outcome. The
+       requester could install poisoned data in a valid state while the SF
+       recorded it, or the error could be lost.
+     - major
+     - Both beats carry resp_err and poison with state I, the requester
+       keeps no copy and still acknowledges, and the completion pass removes
+       it from the SF. Writes and atomics on failed base data are answered
+       ERROR.
+     - No test yet (planned: sr4_mem_err_read). Not built yet.

@@ -1,0 +1,478 @@
+.. ============================================================================
+.. verification.rst
+.. Lisburn-HN verification plan
+.. ============================================================================
+
+#############################
+Lisburn-HN Verification Plan
+#############################
+
+.. sectnum::
+
+.. contents::
+   :local:
+   :depth: 1
+
+=========
+Testbench
+=========
+
+The block is verified at the top level by a class-based, constrained-random
+SystemVerilog testbench with a scoreboard, and its hardest units by unit
+testbenches of their own. The reference model and every top-level test are
+written from the Lisburn-HN Interface Specification, without reading the
+RTL. Where the RTL and the specification disagree, the specification decides
+which one is fixed. Expected values come from the reference model or from an
+independent implementation, never from the design.
+
+Every test is self-checking. It prints ``TEST PASSED`` and ends with
+``$finish`` only when every check has passed, and any failed check calls
+``$error``. Every testbench has a cycle watchdog that fails the test when no
+transaction makes progress. Tests take their seed from the simulator's seed
+argument and run on fixed seeds from the test lists. Every test runs in
+both simulators, with assertions on. ``make test`` runs them all.
+
+The components of the top-level testbench are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Component
+     - Function
+   * - Reference home
+     - Transaction-level model of the home written as SystemVerilog
+       classes. It keeps the SF state, SLC contents and memory image of every
+       line, applies the outcome tables of the interface specification to
+       each request in the line's serialization order, and predicts the
+       granted state, the snoops and their targets, the data, the response
+       and the register effects.
+   * - Requester model
+     - One per requester port. A private MOESI cache that issues
+       constrained-random traffic within its credits and txn_ids, answers
+       snoops by the snoop table, and checks the seven requester obligations
+       on itself. It records every value it reads and writes.
+   * - Memory model
+     - One AXI4 slave per slice over one shared memory image. Random
+       latency, out-of-order R and B responses across IDs, interleaved R
+       beats, random ready, and SLVERR or DECERR on chosen lines or at a
+       chosen rate. It checks the masters' fields and outstanding limits.
+   * - I/O master
+     - AXI4 master that issues reads and writes of every burst type, size and
+       length, with random IDs, strobes and ready. It checks per-ID read
+       order, B after the last line, and the response codes.
+   * - APB driver
+     - Register accesses, interrupt monitor, and a register model built from
+       the register map.
+   * - Link checkers
+     - Credit counts never exceeded, valid and ready rules, payload stable
+       while stalled, beat order, field usage per opcode.
+   * - Serialization checker
+     - Checks that every value read at any port is legal in the per-line
+       serialization order, that one writer or many readers hold each line,
+       and that no transaction is lost or duplicated.
+   * - Target monitors
+     - Measure the latencies and throughput of section 6 at the ports.
+
+Bound checker modules carry the RTL's concurrent assertions on handshakes,
+FIFOs and invariants, and are compiled into every test.
+
+Unit testbenches
+----------------
+
+The unit testbenches are given in the following table. The library cells
+have testbenches in ``dv/unit/common``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Unit
+     - Checks
+     - Status
+   * - Library cells
+     - FIFO, skid buffer, arbiters, RAM wrappers, SECDED, reset synchronizer
+     - in the tree, status kept by the test lists
+   * - Tracker
+     - Pools, chains, retry FIFOs, grant order, reservations, claim
+       placement, against a queue model
+     - planned
+   * - Slice pipeline
+     - Every cell of the decision and completion tables against the table of
+       the message-level model, set hazards, bank write slots, victim
+       choice, replay wake events
+     - planned
+   * - Requester port
+     - Credits, every protocol check, stamps, egress buffers
+     - planned
+   * - I/O port
+     - Burst splitting of every type, size and length, against an
+       independent byte-level model
+     - planned
+
+==============
+Directed tests
+==============
+
+Every directed test is planned and has not yet run. The status column is
+kept up to date in the test lists.
+
+Outcome tables
+--------------
+
+Each cell of the outcome tables of the interface specification is driven
+from a prepared state and checked against the reference home. Each read and
+write cell is run with an SLC hit (clean and dirty) and an SLC miss. The
+tests are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Cells
+     - Status
+   * - dt_reads
+     - R1 to R10
+     - planned
+   * - dt_upgrades
+     - U1 to U5
+     - planned
+   * - dt_evictions
+     - E1 to E6, with and without a free SLC way
+     - planned
+   * - dt_writes
+     - W1 to W6, with partial, empty and full byte enables
+     - planned
+   * - dt_atomics
+     - A1 to A4, every operation and size, CAS matching and failing
+     - planned
+   * - dt_read_once
+     - O1 to O3
+     - planned
+   * - dt_binv
+     - B1 to B3, SLC hit, SLC miss with a free way, no free way
+     - planned
+   * - dt_maint
+     - C1 to C3 and I1 to I3, range edges, empty range, FLUSH
+     - planned
+   * - dt_failed
+     - Every row of the failed-transaction table, with memory errors and
+       injected ECC errors
+     - planned
+
+Corner cases of the requirements
+--------------------------------
+
+The corner cases named by the requirements are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Case
+     - Status
+   * - cc_racing_upgrades
+     - Two sharers upgrade one line in the same cycle and in adjacent
+       cycles. The loser's copy is invalidated first, it gets COMP_FAIL and
+       its RD_UNIQUE succeeds.
+     - planned
+   * - cc_wb_cross_fwd
+     - A dirty writeback crosses FWD_SHARED and FWD_UNIQUE, and also INV,
+       INV_DATA, ONCE and CLEAN.
+     - planned
+   * - cc_binv_reader
+     - A back-invalidation hits a line that another port is reading.
+     - planned
+   * - cc_io_ptl_dirty
+     - An I/O partial write lands on a line that a core holds in M, and in O
+       with sharers.
+     - planned
+   * - cc_cas_15_sharers
+     - Compare-and-swap on a line shared by 15 ports.
+     - planned
+
+Design review findings
+----------------------
+
+The tests for the design review findings are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Case
+     - Status
+   * - dr1_upgrade_from_owner
+     - Producer and consumer on one line. The producer in O upgrades and
+       writes again.
+     - planned
+   * - dr2_fair_background
+     - Fairness on one line with the tracker full of background traffic
+       and random RSP out ready.
+     - planned
+   * - dr4_wb_victim_same_set
+     - A writeback to an SLC line while a fill in the same set evicts it.
+     - planned
+   * - dr5_binv_full_sets
+     - Full SF sets, 16 lookups on one SLC set, dirty victims.
+     - planned
+   * - dr6_flush_full_sf
+     - Full flush under random traffic with full SF sets.
+     - planned
+   * - dr7_clean_migratory
+     - Range clean under migratory traffic, memory checked after done.
+     - planned
+   * - dr8_mem_err_write
+     - Memory read errors under partial writes, atomics and reads.
+     - planned
+   * - dr9_wb_reorder
+     - Repeated evictions of one line with the memory model completing
+       writes out of order.
+     - planned
+   * - dr10_atomic_fill_order
+     - Atomics on SLC miss, SLC hit and dirty-owner lines, with the operand
+       and the fill arriving in both orders.
+     - planned
+   * - sr2_sf_claim
+     - Every unlocked way of an SF set has a live entry while a new lookup
+       needs a way. The lookup completes within the watchdog bound.
+     - planned
+   * - sr3_maint_drain
+     - FLUSH with the memory model holding B responses. Done waits for
+       them.
+     - planned
+   * - sr4_mem_err_read
+     - RD_SHARED, RD_UNIQUE from I and from S, and READ_ONCE with memory
+       errors. State I, COMP_ACK, and the SF without the requester.
+     - planned
+
+Model counterexamples
+---------------------
+
+Every counterexample found by the message-level or the pipeline model
+becomes a directed test named after it, with the model's trace as its
+stimulus. No counterexample has been recorded yet.
+
+Port protocol errors
+--------------------
+
+One test per protocol error cause drives the error and checks the response,
+the capture registers and the counters, and checks that the offending
+message changes no line. The tests are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Causes
+     - Status
+   * - perr_request
+     - BAD_OPCODE (every code 4'hA to 4'hF), READ_ONCE_PORT, BAD_ATOMIC_OP,
+       ATOMIC_ALIGN, TXN_ID_REUSE, RESEND_NO_RETRY
+     - planned
+   * - perr_message
+     - DAT_UNEXPECTED, ACK_UNEXPECTED, SNP_RESP_UNEXP
+     - planned
+   * - perr_slice
+     - READ_FROM_OWNER, FWD_NO_DATA (forwards and ONCE)
+     - planned
+   * - perr_io_burst
+     - IO_BAD_BURST for each illegal burst kind
+     - planned
+
+Registers and RAS
+-----------------
+
+The register and RAS tests are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Case
+     - Status
+   * - reg_reset_access
+     - Reset values, access types, PSLVERR cases, zero wait states
+     - planned
+   * - reg_inject
+     - Single and double injection into each array and slice mask,
+       correction, capture, counters, ARM self-clear
+     - planned
+   * - reg_capture_hold
+     - Capture holds the first error until its status bit is cleared, event
+       and clear in the same cycle
+     - planned
+   * - reg_irq
+     - Interrupt from each status bit, enables, master enable
+     - planned
+   * - reg_maint
+     - Start, busy, done, refused writes while busy and before
+       initialization
+     - planned
+
+I/O port
+--------
+
+The I/O port tests are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Case
+     - Status
+   * - io_bursts
+     - FIXED, INCR and WRAP, every size, lengths 1 to 256, unaligned
+       starts, sparse strobes, full and partial lines
+     - planned
+   * - io_ordering
+     - Same-ID writes in issue order, different IDs free, per-ID read
+       order, B after the last line
+     - planned
+   * - io_outstanding
+     - 64 read and 64 write transactions, 64 lines in flight, ready low
+       beyond
+     - planned
+   * - io_errors
+     - SLVERR from memory errors and poisoned data, exclusive access
+     - planned
+
+Reset
+-----
+
+The block has one reset. The reset tests are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Case
+     - Status
+   * - rst_idle
+     - Reset of the block and its models while idle. Outputs during reset,
+       initialization time, initial credits.
+     - planned
+   * - rst_mid_traffic
+     - Reset under random traffic on every port, then traffic again. No
+       response for any transaction from before the reset.
+     - planned
+   * - rst_during_init
+     - Reset again before initialization has finished.
+     - planned
+   * - rst_first_cycle
+     - An APB access in the first cycle after each reset ends, I/O AW and
+       AR valid held from that cycle, and no credit or ready before
+       initialization has finished.
+     - planned
+
+============
+Random tests
+============
+
+The random tests run on fixed seeds from the test list, with backpressure on
+every ready signal, errors and resets under traffic, and non-reset datapath
+flops started from random values. They are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Traffic
+     - Status
+   * - rand_coherence
+     - 16 requesters on a few lines, every opcode, small SF and SLC
+       footprint so that victims and back-invalidations are frequent
+     - planned
+   * - rand_same_set
+     - Many lines of one SLC set and one SF set
+     - planned
+   * - rand_io_mix
+     - Requester and I/O traffic on shared lines
+     - planned
+   * - rand_errors
+     - Memory errors and ECC injection under traffic
+     - planned
+   * - rand_maint
+     - Range and full maintenance under traffic
+     - planned
+   * - rand_reset
+     - Resets at random points under traffic
+     - planned
+
+=======
+Targets
+=======
+
+The targets are the specification's and are measured by the tests given in
+the following table. The method of each is in the interface specification,
+section 14.
+
+=============  ===========================================  ==============  =======
+Test           Target                                       Make target     Status
+=============  ===========================================  ==============  =======
+lat_slc_hit    SLC-hit read, at most 18 cycles              ``make test``   planned
+lat_forward    Forward, at most 8 cycles port to port       ``make test``   planned
+bw_slc_hit     At least 3.2 DAT out beats per cycle         ``make test``   planned
+fair_one_line  First-arrival order, one retry at most       ``make test``   planned
+=============  ===========================================  ==============  =======
+
+============
+Cover points
+============
+
+The functional cover points are given in the following table. Each is
+collected from the testbench's monitors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Bins
+   * - Outcome cell
+     - Every row of the outcome tables, crossed with SLC hit clean, hit
+       dirty and miss where the row reads or writes the SLC
+   * - Snoop answer
+     - Snoop opcode crossed with the responder's state, eviction pending or
+       not
+   * - Retry
+     - RETRY per class, CRD_GRANT, resend, new request retried behind an
+       unfilled reservation, freed general entry granted to EVICT
+   * - SF way
+     - Invalid way taken, victim back-invalidated (S, O, U), claim
+   * - SLC way
+     - Hit, clean victim, dirty victim, no way so written to memory
+   * - Crossings
+     - Eviction crossing each snoop type, racing upgrades, stale eviction
+   * - Buffers full
+     - Tracker pool full per pool, write-back buffer full, write table full,
+       64 memory reads outstanding, data array queue full
+   * - Errors
+     - Every protocol cause, every ECC class, memory read and write errors,
+       poisoned data read, written and sent to memory
+   * - Registers
+     - Every register read and written, every PSLVERR case, capture event
+       in the clearing cycle
+   * - I/O bursts
+     - Burst type crossed with size, lines per burst 1 and up to 64,
+       full, partial and empty lines
+   * - Maintenance
+     - Each operation, empty range, range edges, traffic during the walk
+   * - Reset
+     - Reset during initialization, under traffic, first-cycle access
+
+==================
+Formal and mutants
+==================
+
+Formal proofs of ordering, exclusive ownership, nothing lost or duplicated
+and bounded progress, line and branch coverage, and the mutant table are
+planned and have not been started.
