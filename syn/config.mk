@@ -1,0 +1,57 @@
+# -----------------------------------------------------------------------------
+# config.mk
+# Layout settings of one unit on ASAP7
+# -----------------------------------------------------------------------------
+
+repo_root := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+export PLATFORM            = asap7
+export DESIGN_NAME        ?= lhn_age_arb
+export DESIGN_NICKNAME     = $(DESIGN_NAME)
+
+export SYNTH_NETLIST_FILES = $(repo_root)/build/synth/$(DESIGN_NAME)/$(DESIGN_NAME).v
+export VERILOG_FILES       = $(SYNTH_NETLIST_FILES)
+export SDC_FILE            = $(repo_root)/syn/lhn.sdc
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+# Setup is repaired at the slow corner and hold at both
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+
+# The SRAM macros that the netlist instantiates. Their Liberty has one
+# corner only, so both corners read the same file.
+macro_names               := $(sort $(shell grep -ho 'fake\(ram7\|regfile\)_[0-9]*x[0-9]*' \
+                               $(SYNTH_NETLIST_FILES) 2>/dev/null))
+export ADDITIONAL_LEFS     = $(foreach name,$(macro_names),$(PLATFORM_DIR)/lef/$(name).lef)
+export ADDITIONAL_LIBS     = $(foreach name,$(macro_names),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION   ?= 45
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY      ?= 0.60
+
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
+
+# The machine is shared, so each step takes two threads
+export NUM_CORES           = 2
