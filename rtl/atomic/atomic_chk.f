@@ -1,0 +1,1 @@
+rtl/atomic/lhn_atomic_chk.sv

@@ -1,0 +1,252 @@
+// -----------------------------------------------------------------------------
+// lhn_atomic.sv
+// Atomic ALU with old-value return
+// -----------------------------------------------------------------------------
+
+module lhn_atomic
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Requests from the tracker
+    input  logic                                    trk_atomic_req_valid,
+    output logic                                    atomic_trk_req_ready,
+    input  logic             [     ENTRY_WIDTH-1:0] trk_atomic_req_entry,
+    input  lhn_atomic_op_e                          trk_atomic_req_op,
+    input  lhn_atomic_size_e                        trk_atomic_req_size,
+    input  logic             [$clog2(BE_WIDTH)-1:0] trk_atomic_req_offset,
+    input  lhn_buf_beat_t                           trk_atomic_req_beat,
+    input  logic             [    2*WORD_WIDTH-1:0] trk_atomic_req_operand,
+
+    // Results to the tracker
+    output logic                      atomic_trk_rsp_valid,
+    input  logic                      trk_atomic_rsp_ready,
+    output logic [   ENTRY_WIDTH-1:0] atomic_trk_rsp_entry,
+    output logic [    DATA_WIDTH-1:0] atomic_trk_rsp_old_data,
+    output logic                      atomic_trk_rsp_old_poison,
+    output logic [    DATA_WIDTH-1:0] atomic_trk_rsp_new_data,
+    output logic [      BE_WIDTH-1:0] atomic_trk_rsp_new_be,
+    output logic [WORDS_PER_BEAT-1:0] atomic_trk_rsp_new_poison
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths and stage records
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned OffsetWidth = $clog2(BE_WIDTH);
+  localparam int unsigned WordBytes = WORD_WIDTH / 8;
+  localparam int unsigned WordIndexWidth = $clog2(WORDS_PER_BEAT);
+  localparam int unsigned HalfWidth = WORD_WIDTH / 2;
+  localparam int unsigned HalfBytes = HalfWidth / 8;
+  localparam int unsigned HalfIndexWidth = OffsetWidth - $clog2(HalfBytes);
+  localparam int unsigned OperandWidth = 2 * WORD_WIDTH;
+
+  // One bit above the word so that signed and unsigned orders share one comparator
+  localparam int unsigned CompareWidth = WORD_WIDTH + 1;
+
+  typedef struct packed {
+    logic [ENTRY_WIDTH-1:0]  entry;
+    lhn_atomic_op_e          op;
+    lhn_atomic_size_e        size;
+    logic [BE_WIDTH-1:0]     bytes;
+    logic                    poison;
+    logic [CompareWidth-1:0] old_value;
+    logic [CompareWidth-1:0] operand;
+    logic [WORD_WIDTH-1:0]   swap;
+    logic [DATA_WIDTH-1:0]   data;
+  } align_t;
+
+  typedef struct packed {
+    logic [ENTRY_WIDTH-1:0]    entry;
+    logic [WORD_WIDTH-1:0]     old_value;
+    logic                      old_poison;
+    logic [DATA_WIDTH-1:0]     new_data;
+    logic [BE_WIDTH-1:0]       new_be;
+    logic [WORDS_PER_BEAT-1:0] new_poison;
+  } result_t;
+
+  logic                         accept_p0;
+  logic    [WordIndexWidth-1:0] word_index_p0;
+  logic    [HalfIndexWidth-1:0] half_index_p0;
+  logic    [    WORD_WIDTH-1:0] word_p0;
+  logic    [     HalfWidth-1:0] half_p0;
+  logic                         signed_p0;
+  logic                         wide_p0;
+  align_t                       align_p0;
+  logic                         unused_request;
+
+  logic                         valid_p1;
+  logic                         advance_p1;
+  align_t                       align_p1;
+  logic    [    WORD_WIDTH-1:0] sum_p1;
+  logic                         less_p1;
+  logic                         equal_p1;
+  logic                         store_p1;
+  logic    [    WORD_WIDTH-1:0] value_p1;
+  logic    [    WORD_WIDTH-1:0] lane_p1;
+  result_t                      result_p1;
+
+  logic                         valid_p2;
+  logic                         advance_p2;
+  result_t                      result_p2;
+
+  // ---------------------------------------------------------------------------
+  // Handshake
+  // ---------------------------------------------------------------------------
+
+  assign advance_p2           = !valid_p2 || trk_atomic_rsp_ready;
+  assign advance_p1           = !valid_p1 || advance_p2;
+  assign atomic_trk_req_ready = advance_p1;
+  assign accept_p0            = trk_atomic_req_valid && advance_p1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_p1 <= 1'b0;
+      valid_p2 <= 1'b0;
+    end else begin
+      if (advance_p1) begin
+        valid_p1 <= trk_atomic_req_valid;
+      end
+      if (advance_p2) begin
+        valid_p2 <= valid_p1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operand alignment
+  // ---------------------------------------------------------------------------
+
+  assign word_index_p0 = trk_atomic_req_offset[OffsetWidth-1-:WordIndexWidth];
+  assign half_index_p0 = trk_atomic_req_offset[OffsetWidth-1-:HalfIndexWidth];
+  assign word_p0 = trk_atomic_req_beat.data[word_index_p0*WORD_WIDTH+:WORD_WIDTH];
+  assign half_p0 = half_index_p0[0] ? word_p0[WORD_WIDTH-1:HalfWidth] : word_p0[HalfWidth-1:0];
+  assign signed_p0 = (trk_atomic_req_op == ATOMIC_SMAX) || (trk_atomic_req_op == ATOMIC_SMIN);
+  assign wide_p0 = (trk_atomic_req_size == ATOMIC_SIZE_64);
+
+  // Both values are extended to CompareWidth, by sign for SMAX and SMIN and by zero otherwise
+  always_comb begin
+    align_p0        = '0;
+    align_p0.entry  = trk_atomic_req_entry;
+    align_p0.op     = trk_atomic_req_op;
+    align_p0.size   = trk_atomic_req_size;
+    align_p0.poison = trk_atomic_req_beat.poison[word_index_p0];
+    align_p0.data   = trk_atomic_req_beat.data;
+
+    if (wide_p0) begin
+      align_p0.old_value = {signed_p0 && word_p0[WORD_WIDTH-1], word_p0};
+      align_p0.operand = {
+        signed_p0 && trk_atomic_req_operand[WORD_WIDTH-1], trk_atomic_req_operand[WORD_WIDTH-1:0]
+      };
+      align_p0.swap = trk_atomic_req_operand[OperandWidth-1:WORD_WIDTH];
+    end else begin
+      align_p0.old_value = {
+        {(CompareWidth - HalfWidth) {signed_p0 && half_p0[HalfWidth-1]}}, half_p0
+      };
+      align_p0.operand = {
+        {(CompareWidth - HalfWidth) {signed_p0 && trk_atomic_req_operand[HalfWidth-1]}},
+        trk_atomic_req_operand[HalfWidth-1:0]
+      };
+      align_p0.swap = {{HalfWidth{1'b0}}, trk_atomic_req_operand[WORD_WIDTH-1:HalfWidth]};
+    end
+
+    for (int byte_index = 0; byte_index < BE_WIDTH; byte_index++) begin
+      if (wide_p0) begin
+        align_p0.bytes[byte_index] = (byte_index / WordBytes == int'(word_index_p0));
+      end else begin
+        align_p0.bytes[byte_index] = (byte_index / HalfBytes == int'(half_index_p0));
+      end
+    end
+  end
+
+  // The byte-valid masks are checked by the bound checker, and the low offset bits are zero
+  assign unused_request = ^{
+    trk_atomic_req_beat.valid,
+    trk_atomic_req_beat.written,
+    trk_atomic_req_offset[OffsetWidth-HalfIndexWidth-1:0]
+  };
+
+  always_ff @(posedge clk) begin
+    if (accept_p0) begin
+      align_p1 <= align_p0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arithmetic and merge
+  // ---------------------------------------------------------------------------
+
+  assign sum_p1   = align_p1.old_value[WORD_WIDTH-1:0] + align_p1.operand[WORD_WIDTH-1:0];
+  assign less_p1  = $signed(align_p1.old_value) < $signed(align_p1.operand);
+  assign equal_p1 = (align_p1.old_value == align_p1.operand);
+
+  always_comb begin
+    store_p1 = 1'b1;
+    case (align_p1.op)
+      ATOMIC_ADD:  value_p1 = sum_p1;
+      ATOMIC_AND:  value_p1 = align_p1.old_value[WORD_WIDTH-1:0] & align_p1.operand[WORD_WIDTH-1:0];
+      ATOMIC_OR:   value_p1 = align_p1.old_value[WORD_WIDTH-1:0] | align_p1.operand[WORD_WIDTH-1:0];
+      ATOMIC_XOR:  value_p1 = align_p1.old_value[WORD_WIDTH-1:0] ^ align_p1.operand[WORD_WIDTH-1:0];
+      ATOMIC_SMAX, ATOMIC_UMAX: begin
+        value_p1 = less_p1 ? align_p1.operand[WORD_WIDTH-1:0] : align_p1.old_value[WORD_WIDTH-1:0];
+      end
+      ATOMIC_SMIN, ATOMIC_UMIN: begin
+        value_p1 = less_p1 ? align_p1.old_value[WORD_WIDTH-1:0] : align_p1.operand[WORD_WIDTH-1:0];
+      end
+      ATOMIC_SWAP: value_p1 = align_p1.operand[WORD_WIDTH-1:0];
+      ATOMIC_CAS: begin
+        value_p1 = equal_p1 ? align_p1.swap : align_p1.old_value[WORD_WIDTH-1:0];
+        store_p1 = equal_p1;
+      end
+      default: begin
+        value_p1 = align_p1.old_value[WORD_WIDTH-1:0];
+        store_p1 = 1'b0;
+      end
+    endcase
+  end
+
+  // A 32-bit result is copied into both halves so that the byte mask alone places it
+  assign lane_p1 = (align_p1.size == ATOMIC_SIZE_64) ? value_p1 : {2{value_p1[HalfWidth-1:0]}};
+
+  always_comb begin
+    result_p1            = '0;
+    result_p1.entry      = align_p1.entry;
+    result_p1.old_poison = align_p1.poison;
+    result_p1.new_be     = store_p1 ? align_p1.bytes : '0;
+
+    if (align_p1.size == ATOMIC_SIZE_64) begin
+      result_p1.old_value = align_p1.old_value[WORD_WIDTH-1:0];
+    end else begin
+      result_p1.old_value = {{HalfWidth{1'b0}}, align_p1.old_value[HalfWidth-1:0]};
+    end
+
+    for (int byte_index = 0; byte_index < BE_WIDTH; byte_index++) begin
+      result_p1.new_data[byte_index*8+:8] = align_p1.bytes[byte_index] ?
+          lane_p1[(byte_index%WordBytes)*8+:8] : align_p1.data[byte_index*8+:8];
+    end
+
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      result_p1.new_poison[word] = align_p1.poison && |result_p1.new_be[word*WordBytes+:WordBytes];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_p1 && advance_p2) begin
+      result_p2 <= result_p1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Results
+  // ---------------------------------------------------------------------------
+
+  assign atomic_trk_rsp_valid      = valid_p2;
+  assign atomic_trk_rsp_entry      = result_p2.entry;
+  assign atomic_trk_rsp_old_data   = {{(DATA_WIDTH - WORD_WIDTH) {1'b0}}, result_p2.old_value};
+  assign atomic_trk_rsp_old_poison = result_p2.old_poison;
+  assign atomic_trk_rsp_new_data   = result_p2.new_data;
+  assign atomic_trk_rsp_new_be     = result_p2.new_be;
+  assign atomic_trk_rsp_new_poison = result_p2.new_poison;
+
+endmodule
