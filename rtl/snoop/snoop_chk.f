@@ -1,0 +1,1 @@
+rtl/snoop/lhn_snoop_chk.sv
