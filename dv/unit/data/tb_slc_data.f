@@ -1,0 +1,6 @@
+rtl/pkg/lhn_pkg.sv
+-f rtl/common/common.f
+-f rtl/common/common_chk.f
+-f rtl/data/data.f
+-f rtl/data/data_chk.f
+dv/unit/data/tb_slc_data.sv

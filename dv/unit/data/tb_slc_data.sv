@@ -1,0 +1,850 @@
+// -----------------------------------------------------------------------------
+// tb_slc_data.sv
+// SLC data array testbench with a byte-level array model
+// -----------------------------------------------------------------------------
+
+// Loop integers and records index arrays and fields narrower than themselves
+/* verilator lint_off UNUSEDSIGNAL */
+
+module tb_slc_data;
+  import lhn_pkg::*;
+
+  localparam logic [SLICE_ID_WIDTH-1:0] Slice = 2'd1;
+  localparam int unsigned Rows = SLC_SETS * SLC_WAYS * BEATS_PER_LINE;
+  localparam int unsigned Lines = 40;
+  localparam int unsigned Ids = NUM_ENTRIES;
+  localparam int unsigned Slots = WBB_LINES;
+  localparam int unsigned ReadLatency = 3;
+  localparam int unsigned WatchdogCycles = 2000;
+
+  typedef enum int {
+    INJ_NONE   = 0,
+    INJ_SINGLE = 1,
+    INJ_DOUBLE = 2
+  } inject_e;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and settings
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  int unsigned seed;
+  int unsigned ops_total;
+  int unsigned ready_pct;
+  int unsigned read_pct;
+  int unsigned write_pct;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("ops=%d", ops_total)) ops_total = 4000;
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("read_pct=%d", read_pct)) read_pct = 45;
+    if (!$value$plusargs("write_pct=%d", write_pct)) write_pct = 45;
+  end
+
+  logic [63:0] rng_q;
+
+  function automatic logic [31:0] rand32();
+    rng_q ^= rng_q << 13;
+    rng_q ^= rng_q >> 7;
+    rng_q ^= rng_q << 17;
+    return rng_q[47:16];
+  endfunction
+
+  function automatic int unsigned below(input int unsigned limit);
+    return (limit == 0) ? 0 : (rand32() % limit);
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return below(100) < percent;
+  endfunction
+
+  function automatic logic [DATA_WIDTH-1:0] rand_beat();
+    logic [DATA_WIDTH-1:0] value;
+    for (int index = 0; index < DATA_WIDTH / 32; index++) begin
+      value[index*32+:32] = rand32();
+    end
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  lhn_slice_cfg_t                   cfg;
+  logic                             pipe_da_req_valid;
+  lhn_da_req_t                      pipe_da_req;
+  logic                             da_pipe_space;
+  logic                             da_trk_space_freed;
+  logic                             trk_da_wr_valid;
+  lhn_da_wr_t                       trk_da_wr;
+  logic                             da_trk_wr_ready;
+  logic                             da_trk_wr_done_valid;
+  logic           [ENTRY_WIDTH-1:0] da_trk_wr_done_entry;
+  logic                             da_trk_buf_wr_valid;
+  lhn_buf_wr_t                      da_trk_buf_wr;
+  logic                             da_trk_rd_done_valid;
+  logic           [ENTRY_WIDTH-1:0] da_trk_rd_done_entry;
+  logic                             da_mem_wbb_valid;
+  lhn_wbb_fill_t                    da_mem_wbb;
+  logic                             da_dout_valid;
+  lhn_dat_t                         da_dout;
+  logic                             dout_da_ready;
+  lhn_ras_event_t                   da_cfg_event;
+  logic                             da_cfg_inj_done;
+
+  lhn_slc_data u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .strap_slice_id      (Slice),
+      .cfg_da_cfg          (cfg),
+      .pipe_da_req_valid   (pipe_da_req_valid),
+      .pipe_da_req         (pipe_da_req),
+      .da_pipe_space       (da_pipe_space),
+      .da_trk_space_freed  (da_trk_space_freed),
+      .trk_da_wr_valid     (trk_da_wr_valid),
+      .trk_da_wr           (trk_da_wr),
+      .da_trk_wr_ready     (da_trk_wr_ready),
+      .da_trk_wr_done_valid(da_trk_wr_done_valid),
+      .da_trk_wr_done_entry(da_trk_wr_done_entry),
+      .da_trk_buf_wr_valid (da_trk_buf_wr_valid),
+      .da_trk_buf_wr       (da_trk_buf_wr),
+      .da_trk_rd_done_valid(da_trk_rd_done_valid),
+      .da_trk_rd_done_entry(da_trk_rd_done_entry),
+      .da_mem_wbb_valid    (da_mem_wbb_valid),
+      .da_mem_wbb          (da_mem_wbb),
+      .da_dout_valid       (da_dout_valid),
+      .da_dout             (da_dout),
+      .dout_da_ready       (dout_da_ready),
+      .da_cfg_event        (da_cfg_event),
+      .da_cfg_inj_done     (da_cfg_inj_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Array model
+  // ---------------------------------------------------------------------------
+
+  // Per row: data, per-word poison, per-word injected error, per-word data known
+  logic    [    DATA_WIDTH-1:0] model_data  [ Rows];
+  logic    [WORDS_PER_BEAT-1:0] model_poison[ Rows];
+  inject_e                      model_inject[ Rows] [WORDS_PER_BEAT];
+  logic    [WORDS_PER_BEAT-1:0] model_known [ Rows];
+
+  logic    [ SLC_SET_WIDTH-1:0] line_set    [Lines];
+  logic    [ SLC_WAY_WIDTH-1:0] line_way    [Lines];
+
+  function automatic int row_of(input logic [SLC_SET_WIDTH-1:0] set,
+                                input logic [SLC_WAY_WIDTH-1:0] way, input logic beat);
+    return int'({set, way, beat});
+  endfunction
+
+  typedef struct packed {
+    lhn_err_class_e           err_class;
+    logic [SLC_SET_WIDTH-1:0] set;
+    logic [SLC_WAY_WIDTH-1:0] way;
+  } event_t;
+
+  event_t event_expect[$];
+
+  // An event per beat read with an injected error, uncorrectable ahead of corrected
+  task automatic expect_read_event(input int row, input logic [SLC_SET_WIDTH-1:0] set,
+                                   input logic [SLC_WAY_WIDTH-1:0] way);
+    bit single;
+    bit double;
+    single = 1'b0;
+    double = 1'b0;
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      if (model_inject[row][word] == INJ_SINGLE) single = 1'b1;
+      if (model_inject[row][word] == INJ_DOUBLE) double = 1'b1;
+    end
+    if (double) begin
+      event_expect.push_back({ERR_DATA_UNCORR, set, way});
+    end else if (single) begin
+      event_expect.push_back({ERR_DATA_CORR, set, way});
+    end
+  endtask
+
+  // Apply one accepted write beat to the model
+  task automatic model_write(input lhn_da_wr_t beat);
+    int                        row;
+    logic [      BE_WIDTH-1:0] covered;
+    logic [WORDS_PER_BEAT-1:0] full;
+    logic [WORDS_PER_BEAT-1:0] any;
+    bit                        merge;
+    row = row_of(beat.set, beat.way, beat.beat);
+    covered = beat.data.valid | beat.data.written;
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      full[word] = &covered[word*8+:8];
+      any[word]  = |covered[word*8+:8];
+    end
+    merge = (any & ~full) != '0;
+    if (merge) expect_read_event(row, beat.set, beat.way);
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      bit old_bad;
+      old_bad = model_poison[row][word] || (model_inject[row][word] == INJ_DOUBLE);
+      if (model_inject[row][word] == INJ_DOUBLE) model_known[row][word] = 1'b0;
+      for (int byte_index = 0; byte_index < 8; byte_index++) begin
+        if (covered[word*8+byte_index]) begin
+          model_data[row][(word*8+byte_index)*8+:8] = beat.data.data[(word*8+byte_index)*8+:8];
+        end
+      end
+      if (full[word]) begin
+        model_poison[row][word] = beat.data.poison[word];
+        model_inject[row][word] = INJ_NONE;
+        model_known[row][word]  = 1'b1;
+      end else if (merge) begin
+        model_poison[row][word] = old_bad || (any[word] && beat.data.poison[word]);
+        model_inject[row][word] = INJ_NONE;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Outstanding reads
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    KIND_PORT = 0,
+    KIND_BUF  = 1,
+    KIND_WBB  = 2
+  } kind_e;
+
+  bit                                   id_busy          [  Ids];
+  kind_e                                id_kind          [  Ids];
+  lhn_port_dest_t                       id_port          [  Ids];
+  logic            [    DATA_WIDTH-1:0] id_data          [  Ids] [BEATS_PER_LINE];
+  logic            [WORDS_PER_BEAT-1:0] id_poison        [  Ids] [BEATS_PER_LINE];
+  logic            [WORDS_PER_BEAT-1:0] id_known         [  Ids] [BEATS_PER_LINE];
+  int unsigned                          id_beats         [  Ids];
+  bit                                   slot_busy        [Slots];
+  int                                   slot_id          [Slots];
+  int                                   write_id_line    [  Ids];
+
+  longint unsigned                      cycle;
+  longint unsigned                      last_progress;
+  int unsigned                          errors;
+  int unsigned                          reads_issued;
+  int unsigned                          reads_done;
+  int unsigned                          writes_issued;
+  int unsigned                          writes_done;
+  int unsigned                          merges;
+  int unsigned                          poisoned_beats;
+  int unsigned                          events_seen;
+  int                                   latency_id;
+  longint unsigned                      latency_start;
+  int                                   latency_measured;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%0d: %s", cycle, message);
+  endtask
+
+  function automatic int free_id();
+    int free[$];
+    for (int id = 0; id < Ids; id++) begin
+      if (!id_busy[id]) free.push_back(id);
+    end
+    return (free.size() == 0) ? -1 : free[below(free.size())];
+  endfunction
+
+  function automatic int free_slot();
+    int free[$];
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (!slot_busy[slot]) free.push_back(slot);
+    end
+    return (free.size() == 0) ? -1 : free[below(free.size())];
+  endfunction
+
+  task automatic snapshot(input int id, input int line);
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      int row;
+      row = row_of(line_set[line], line_way[line], 1'(beat));
+      id_data[id][beat] = model_data[row];
+      id_known[id][beat] = model_known[row];
+      id_poison[id][beat] = model_poison[row];
+      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+        if (model_inject[row][word] == INJ_DOUBLE) begin
+          id_poison[id][beat][word] = 1'b1;
+          id_known[id][beat][word]  = 1'b0;
+        end
+      end
+      expect_read_event(row, line_set[line], line_way[line]);
+    end
+    id_beats[id] = 0;
+  endtask
+
+  task automatic compare_beat(input int id, input logic beat, input logic [DATA_WIDTH-1:0] data,
+                              input logic [WORDS_PER_BEAT-1:0] poison, input string what);
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      if (id_known[id][beat][word] && !id_poison[id][beat][word] &&
+          (data[word*WORD_WIDTH+:WORD_WIDTH] != id_data[id][beat][word*WORD_WIDTH+:WORD_WIDTH])) begin
+        fail($sformatf(
+             "%s id %0d beat %0d word %0d data %h, expected %h",
+             what,
+             id,
+             beat,
+             word,
+             data[word*WORD_WIDTH+:WORD_WIDTH],
+             id_data[id][beat][word*WORD_WIDTH+:WORD_WIDTH]
+             ));
+      end
+    end
+    if (poison != id_poison[id][beat]) begin
+      fail($sformatf(
+           "%s id %0d beat %0d poison %b, expected %b", what, id, beat, poison, id_poison[id][beat]
+           ));
+    end
+    if (poison != '0) poisoned_beats++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Output checks
+  // ---------------------------------------------------------------------------
+
+  task automatic check_outputs();
+    if (da_dout_valid && dout_da_ready) begin
+      int id;
+      id = int'(da_dout.htid[ENTRY_WIDTH-1:0]);
+      if (!id_busy[id] || (id_kind[id] != KIND_PORT)) begin
+        fail($sformatf("requester beat for idle id %0d", id));
+      end else begin
+        if ((da_dout.opcode != DAT_READ) || (da_dout.tgt_port != id_port[id].tgt_port) ||
+            (da_dout.txn_id != id_port[id].txn_id) || (da_dout.state != id_port[id].state) ||
+            (da_dout.htid != id_port[id].htid) || (da_dout.be != '1) || da_dout.resp_err) begin
+          fail($sformatf("requester beat header wrong for id %0d", id));
+        end
+        if (da_dout.beat != 1'(id_beats[id])) fail($sformatf("id %0d beat out of order", id));
+        if (da_dout.poison != (id_poison[id][da_dout.beat] != '0)) begin
+          fail($sformatf(
+               "id %0d beat %0d poison %0b, expected words %b",
+               id,
+               da_dout.beat,
+               da_dout.poison,
+               id_poison[id][da_dout.beat]
+               ));
+        end
+        compare_beat(id, da_dout.beat, da_dout.data, id_poison[id][da_dout.beat], "port");
+        if (latency_id == id && id_beats[id] == 0) begin
+          latency_measured = int'(cycle - latency_start);
+        end
+        id_beats[id]++;
+        if (id_beats[id] == BEATS_PER_LINE) begin
+          id_busy[id] = 1'b0;
+          reads_done++;
+          last_progress = cycle;
+        end
+      end
+    end
+
+    if (da_trk_buf_wr_valid) begin
+      int id;
+      id = int'(da_trk_buf_wr.entry);
+      if (!id_busy[id] || (id_kind[id] != KIND_BUF)) begin
+        fail($sformatf("buffer beat for idle id %0d", id));
+      end else begin
+        if ((da_trk_buf_wr.mode != BUF_FILL) || (da_trk_buf_wr.be != '1)) begin
+          fail($sformatf("buffer beat header wrong for id %0d", id));
+        end
+        if (da_trk_buf_wr.beat != 1'(id_beats[id])) fail($sformatf("id %0d beat out of order", id));
+        compare_beat(id, da_trk_buf_wr.beat, da_trk_buf_wr.data, da_trk_buf_wr.poison, "buffer");
+        id_beats[id]++;
+      end
+    end
+
+    if (da_trk_rd_done_valid) begin
+      int id;
+      id = int'(da_trk_rd_done_entry);
+      if (!id_busy[id] || (id_kind[id] != KIND_BUF) || (id_beats[id] != BEATS_PER_LINE)) begin
+        fail($sformatf("read done for id %0d before its beats", id));
+      end
+      id_busy[id] = 1'b0;
+      reads_done++;
+      last_progress = cycle;
+    end
+
+    if (da_mem_wbb_valid) begin
+      int slot;
+      int id;
+      slot = int'(da_mem_wbb.slot);
+      id   = slot_id[slot];
+      if (!slot_busy[slot]) begin
+        fail($sformatf("write-back beat for idle slot %0d", slot));
+      end else begin
+        if (da_mem_wbb.beat != 1'(id_beats[id]))
+          fail($sformatf("slot %0d beat out of order", slot));
+        compare_beat(id, da_mem_wbb.beat, da_mem_wbb.data, da_mem_wbb.poison, "write-back");
+        id_beats[id]++;
+        if (id_beats[id] == BEATS_PER_LINE) begin
+          id_busy[id]     = 1'b0;
+          slot_busy[slot] = 1'b0;
+          reads_done++;
+          last_progress = cycle;
+        end
+      end
+    end
+
+    if (da_trk_wr_done_valid) begin
+      int id;
+      id = int'(da_trk_wr_done_entry);
+      if (!id_busy[id] || (write_id_line[id] < 0) || (id_beats[id] != BEATS_PER_LINE)) begin
+        fail($sformatf("write done for id %0d without its line", id));
+      end
+      id_busy[id]       = 1'b0;
+      write_id_line[id] = -1;
+      writes_done++;
+      last_progress = cycle;
+    end
+
+    if (da_cfg_event.valid && !ignore_events) begin
+      int found;
+      found = -1;
+      events_seen++;
+      for (int index = 0; index < event_expect.size(); index++) begin
+        if ((found < 0) && (event_expect[index].err_class == da_cfg_event.err_class) &&
+            (SF_SET_WIDTH'(event_expect[index].set) == da_cfg_event.set) &&
+            (SF_WAY_WIDTH'(event_expect[index].way) == da_cfg_event.way)) begin
+          found = index;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf(
+             "unexpected event class %0d set %0d way %0d syndrome %h",
+             da_cfg_event.err_class,
+             da_cfg_event.set,
+             da_cfg_event.way,
+             da_cfg_event.syndrome
+             ));
+      end else begin
+        event_expect.delete(found);
+      end
+      if ((da_cfg_event.err_class == ERR_DATA_CORR) && !(^da_cfg_event.syndrome)) begin
+        fail("corrected event with an even syndrome");
+      end
+      if ((da_cfg_event.err_class == ERR_DATA_UNCORR) &&
+          ((^da_cfg_event.syndrome) || (da_cfg_event.syndrome == '0))) begin
+        fail("uncorrectable event with an odd or zero syndrome");
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  // Masks of the last directed write, for locating the injected lane
+  logic        [BE_WIDTH-1:0] first_beat_cover;
+  logic        [BE_WIDTH-1:0] second_beat_cover;
+  bit                         inject_seen;
+  bit                         clean_write;
+  bit                         poison_word0;
+  bit                         ignore_events;
+  int                         read_force_line;
+  int unsigned                poison_flip;
+
+  initial begin
+    inject_seen     = 1'b0;
+    clean_write     = 1'b0;
+    poison_word0    = 1'b0;
+    ignore_events   = 1'b0;
+    read_force_line = -1;
+    if (!$value$plusargs("poison_flip=%d", poison_flip)) poison_flip = 0;
+  end
+
+  always @(posedge clk) begin
+    if (trk_da_wr_valid && da_trk_wr_ready) begin
+      if (!trk_da_wr.beat) first_beat_cover <= trk_da_wr.data.valid | trk_da_wr.data.written;
+      else second_beat_cover <= trk_da_wr.data.valid | trk_da_wr.data.written;
+    end
+    if (da_cfg_inj_done) inject_seen <= 1'b1;
+  end
+
+  // Write sequencer state: the line being written and its next beat
+  int         write_line;
+  int         write_id;
+  lhn_da_wr_t write_next;
+  bit         write_taken;
+
+  function automatic lhn_da_wr_t make_beat(input int line, input int id, input int beat,
+                                           input int mode);
+    lhn_da_wr_t                value;
+    logic       [BE_WIDTH-1:0] covered;
+    logic       [BE_WIDTH-1:0] split;
+    value.set = line_set[line];
+    value.way = line_way[line];
+    value.entry = ENTRY_WIDTH'(id);
+    value.beat = 1'(beat);
+    value.data.data = rand_beat();
+    unique case (mode)
+      0: covered = '1;
+      1: begin
+        covered = '0;
+        for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+          if (chance(50)) covered[word*8+:8] = '1;
+        end
+        if (covered == '0) covered[below(WORDS_PER_BEAT)*8+:8] = '1;
+      end
+      2: covered = BE_WIDTH'(rand32() & rand32());
+      3: covered = BE_WIDTH'(rand32() | rand32());
+      default: covered = '0;
+    endcase
+    split = BE_WIDTH'(rand32());
+    value.data.valid = covered & split;
+    value.data.written = covered & (~split | BE_WIDTH'(rand32()));
+    value.data.poison = '0;
+    if (poison_word0) begin
+      value.data.poison = 4'b0001;
+    end else if (!clean_write && chance(8)) begin
+      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+        value.data.poison[word] = (|covered[word*8+:8]) && chance(50);
+      end
+    end
+    return value;
+  endfunction
+
+  task automatic start_write(input int line, input int id, input int mode);
+    write_line        = line;
+    write_id          = id;
+    id_busy[id]       = 1'b1;
+    id_beats[id]      = 0;
+    write_id_line[id] = line;
+    write_next        = make_beat(line, id, 0, mode);
+    writes_issued++;
+  endtask
+
+  int write_mode;
+
+  task automatic drive_inputs(input bit allow_reads, input bit allow_writes, input int force_mode);
+    pipe_da_req_valid <= 1'b0;
+    dout_da_ready     <= chance(ready_pct);
+
+    // Reads only while space was advertised, which the design sees one cycle later
+    if (allow_reads && da_pipe_space && chance(read_pct)) begin
+      int id;
+      int line;
+      id   = free_id();
+      line = (read_force_line >= 0) ? read_force_line : below(Lines);
+      if (id >= 0) begin
+        lhn_da_req_t req;
+        int          slot;
+        req.op            = DA_READ;
+        req.set           = line_set[line];
+        req.way           = line_way[line];
+        req.entry         = ENTRY_WIDTH'(id);
+        req.wbb_slot      = '0;
+        req.port.tgt_port = PORT_ID_WIDTH'(below(NUM_PORTS));
+        req.port.txn_id   = TXN_ID_WIDTH'(below(64));
+        req.port.htid     = {Slice, ENTRY_WIDTH'(id)};
+        req.port.state    = chance(50) ? CS_S : CS_E;
+        slot              = free_slot();
+        unique case (below(
+            3
+        ))
+          0: req.dest = DEST_PORT;
+          1: req.dest = DEST_BUF;
+          default: req.dest = (slot >= 0) ? DEST_WBB : DEST_BUF;
+        endcase
+        if ((latency_id == -2) || (read_force_line >= 0)) req.dest = DEST_PORT;
+        if (req.dest == DEST_WBB) begin
+          req.wbb_slot    = WBB_SLOT_WIDTH'(slot);
+          slot_busy[slot] = 1'b1;
+          slot_id[slot]   = id;
+        end
+        id_busy[id] = 1'b1;
+        id_kind[id] = (req.dest == DEST_PORT) ? KIND_PORT : ((req.dest == DEST_BUF) ? KIND_BUF : KIND_WBB);
+        id_port[id] = req.port;
+        snapshot(id, line);
+        pipe_da_req_valid <= 1'b1;
+        pipe_da_req       <= req;
+        reads_issued++;
+        if (latency_id == -2) begin
+          latency_id    = id;
+          latency_start = cycle + 1;
+        end
+      end
+    end
+
+    // One line at a time from the tracker, both beats in order with random gaps
+    if (trk_da_wr_valid && !write_taken) begin
+      trk_da_wr_valid <= 1'b1;
+    end else if (write_id >= 0) begin
+      trk_da_wr_valid <= chance(70);
+      trk_da_wr       <= write_next;
+    end else if (allow_writes && chance(write_pct) && (free_id() >= 0)) begin
+      write_mode = (force_mode >= 0) ? force_mode : below(5);
+      if ((write_mode == 2) || (write_mode == 3)) merges++;
+      start_write(below(Lines), free_id(), write_mode);
+      trk_da_wr_valid <= chance(70);
+      trk_da_wr       <= write_next;
+    end else begin
+      trk_da_wr_valid <= 1'b0;
+    end
+  endtask
+
+  // Model updates for what the design took at this edge: reads ahead of writes
+  task automatic accept_inputs();
+    write_taken = trk_da_wr_valid && da_trk_wr_ready;
+    if (write_taken) begin
+      model_write(trk_da_wr);
+      id_beats[int'(trk_da_wr.entry)]++;
+      if (trk_da_wr.beat) begin
+        write_id = -1;
+      end else begin
+        write_next = make_beat(write_line, write_id, 1, write_mode);
+      end
+    end
+  endtask
+
+  task automatic step(input bit allow_reads, input bit allow_writes, input int force_mode);
+    @(posedge clk);
+    cycle++;
+    check_outputs();
+    accept_inputs();
+    drive_inputs(allow_reads, allow_writes, force_mode);
+    if (cycle > last_progress + 64'(WatchdogCycles)) begin
+      fail($sformatf("watchdog: nothing completed for %0d cycles", WatchdogCycles));
+      $fatal(1, "TEST FAILED");
+    end
+  endtask
+
+  function automatic bit idle();
+    for (int id = 0; id < Ids; id++) begin
+      if (id_busy[id]) return 1'b0;
+    end
+    return !trk_da_wr_valid && (write_id < 0);
+  endfunction
+
+  task automatic drain();
+    int guard;
+    guard = 0;
+    while (!idle() && (guard < 5000)) begin
+      step(1'b0, 1'b0, -1);
+      guard++;
+    end
+    repeat (8) step(1'b0, 1'b0, -1);
+    if (!idle()) fail("array did not drain");
+  endtask
+
+  // Directed write of one whole line with fixed masks
+  task automatic write_line_now(input int line, input int mode);
+    int id;
+    id = free_id();
+    write_mode = mode;
+    start_write(line, id, mode);
+    step(1'b0, 1'b0, -1);
+    while (write_id >= 0 || trk_da_wr_valid) step(1'b0, 1'b0, -1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    rng_q             = 64'hD1B5_4A32_D192_ED03 ^ 64'(seed);
+    rst_n             = 1'b0;
+    cfg               = '0;
+    pipe_da_req_valid = 1'b0;
+    pipe_da_req       = '0;
+    trk_da_wr_valid   = 1'b0;
+    trk_da_wr         = '0;
+    dout_da_ready     = 1'b0;
+    cycle             = 0;
+    last_progress     = 0;
+    errors            = 0;
+    reads_issued      = 0;
+    reads_done        = 0;
+    writes_issued     = 0;
+    writes_done       = 0;
+    merges            = 0;
+    poisoned_beats    = 0;
+    events_seen       = 0;
+    write_id          = -1;
+    write_taken       = 1'b0;
+    write_mode        = 0;
+    latency_id        = -1;
+    latency_measured  = -1;
+    for (int id = 0; id < Ids; id++) begin
+      id_busy[id]       = 1'b0;
+      write_id_line[id] = -1;
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_busy[slot] = 1'b0;
+    end
+
+    // Working set: lines in every bank, several sharing a set
+    for (int line = 0; line < Lines; line++) begin
+      bit          unique_line;
+      logic [31:0] pick;
+      do begin
+        pick = rand32();
+        line_set[line] = (line < 8) ? SLC_SET_WIDTH'({pick[9:2], 2'(line % 4)}) :
+                         ((line < 16) ? line_set[line-8] : SLC_SET_WIDTH'(rand32()));
+        line_way[line] = SLC_WAY_WIDTH'(below(SLC_WAYS));
+        unique_line = 1'b1;
+        for (int other = 0; other < line; other++) begin
+          if ((line_set[other] == line_set[line]) && (line_way[other] == line_way[line])) begin
+            unique_line = 1'b0;
+          end
+        end
+      end while (!unique_line);
+    end
+    for (int row = 0; row < Rows; row++) begin
+      model_poison[row] = '0;
+      model_known[row]  = '0;
+      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+        model_inject[row][word] = INJ_NONE;
+      end
+    end
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Fill the working set with whole lines
+    for (int line = 0; line < Lines; line++) begin
+      write_line_now(line, 0);
+    end
+    drain();
+
+    // Unloaded read latency to the first requester beat
+    ready_pct  = 100;
+    read_pct   = 100;
+    latency_id = -2;
+    while (latency_id == -2) step(1'b1, 1'b0, -1);
+    drain();
+    if (latency_measured != ReadLatency) begin
+      fail($sformatf(
+           "unloaded read took %0d cycles to its first beat, budget %0d",
+           latency_measured,
+           ReadLatency
+           ));
+    end
+    $display("tb_slc_data: unloaded read latency %0d cycles", latency_measured);
+
+    // Random reads and masked writes under output back-pressure
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("read_pct=%d", read_pct)) read_pct = 45;
+    for (int op = 0; op < ops_total; op++) begin
+      step(1'b1, 1'b1, -1);
+    end
+    drain();
+
+    // Injected single and double errors, then reads and merges over them
+    for (int round = 0; round < 16; round++) begin
+      int line;
+      int mode;
+      bit double;
+      int row;
+      int lane;
+      line = below(Lines);
+      mode = chance(50) ? 1 : 2;
+      double = chance(50);
+      // A clean whole line first, so the error does not land on a poisoned word
+      clean_write = 1'b1;
+      write_line_now(line, 0);
+      drain();
+      cfg.inj_arm    <= 1'b1;
+      cfg.inj_array  <= INJ_DATA;
+      cfg.inj_double <= double;
+      step(1'b0, 1'b0, -1);
+      step(1'b0, 1'b0, -1);
+      cfg.inj_arm <= 1'b0;
+      write_line_now(line, mode);
+      clean_write = 1'b0;
+      drain();
+
+      // The lowest lane written by the first beat takes the error
+      row  = row_of(line_set[line], line_way[line], 1'b0);
+      lane = -1;
+      begin
+        logic [BE_WIDTH-1:0] covered;
+        logic [WORDS_PER_BEAT-1:0] full;
+        logic [WORDS_PER_BEAT-1:0] any;
+        covered = first_beat_cover;
+        for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+          full[word] = &covered[word*8+:8];
+          any[word]  = |covered[word*8+:8];
+        end
+        if ((any & ~full) != '0) begin
+          lane = 0;
+        end else begin
+          for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
+            if (full[word]) lane = word;
+          end
+        end
+        if (lane < 0) begin
+          row = row_of(line_set[line], line_way[line], 1'b1);
+          covered = second_beat_cover;
+          for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+            full[word] = &covered[word*8+:8];
+            any[word]  = |covered[word*8+:8];
+          end
+          if ((any & ~full) != '0) begin
+            lane = 0;
+          end else begin
+            for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
+              if (full[word]) lane = word;
+            end
+          end
+        end
+      end
+      if (!inject_seen) fail("injection not reported done");
+      inject_seen = 1'b0;
+      if (lane >= 0) begin
+        model_inject[row][lane] = double ? INJ_DOUBLE : INJ_SINGLE;
+      end
+
+      for (int op = 0; op < 60; op++) begin
+        step(1'b1, (op % 20) == 10, -1);
+      end
+      drain();
+    end
+
+    drain();
+    if (event_expect.size() != 0)
+      fail($sformatf("%0d expected events never seen", event_expect.size()));
+
+    // A stored poisoned word with one flipped data bit must still reach the requester poisoned
+    if (poison_flip != 0) begin
+      int                                flip_row;
+      int                                flip_bit;
+      int unsigned                       reads_before;
+      logic        [BEAT_CODE_WIDTH-1:0] stored;
+      poison_word0 = 1'b1;
+      write_line_now(0, 0);
+      drain();
+      poison_word0 = 1'b0;
+      flip_row = int'({line_set[0][SLC_SET_WIDTH-1:BANK_WIDTH], line_way[0], 1'b0});
+      flip_bit = 48 + int'(below(16));
+      stored = u_dut.g_bank[0].u_ram.g_flop.memory_q[flip_row];
+      stored[flip_bit] = !stored[flip_bit];
+      u_dut.g_bank[0].u_ram.g_flop.memory_q[flip_row] = stored;
+      $display("tb_slc_data: flipped data bit %0d of a poisoned word", flip_bit);
+      ignore_events   = 1'b1;
+      read_force_line = 0;
+      ready_pct       = 100;
+      read_pct        = 100;
+      reads_before    = reads_issued;
+      while (reads_issued == reads_before) step(1'b1, 1'b0, -1);
+      read_force_line = -1;
+      drain();
+      ignore_events = 1'b0;
+    end
+
+    $display("tb_slc_data: %0d reads, %0d line writes, %0d masked, %0d poisoned beats, %0d events",
+             reads_done, writes_done, merges, poisoned_beats, events_seen);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+  end
+
+endmodule

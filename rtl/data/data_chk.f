@@ -1,0 +1,1 @@
+rtl/data/lhn_slc_data_chk.sv

@@ -1,0 +1,751 @@
+// -----------------------------------------------------------------------------
+// lhn_slc_data.sv
+// Banked SLC data array with SECDED and masked writes
+// -----------------------------------------------------------------------------
+
+module lhn_slc_data
+  import lhn_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic           [SLICE_ID_WIDTH-1:0] strap_slice_id,
+    input lhn_slice_cfg_t                      cfg_da_cfg,
+
+    // Line reads from the pipeline
+    input  logic        pipe_da_req_valid,
+    input  lhn_da_req_t pipe_da_req,
+    output logic        da_pipe_space,
+    output logic        da_trk_space_freed,
+
+    // Line writes from the tracker, one beat at a time
+    input  logic                         trk_da_wr_valid,
+    input  lhn_da_wr_t                   trk_da_wr,
+    output logic                         da_trk_wr_ready,
+    output logic                         da_trk_wr_done_valid,
+    output logic       [ENTRY_WIDTH-1:0] da_trk_wr_done_entry,
+
+    // Read beats into a line buffer
+    output logic                          da_trk_buf_wr_valid,
+    output lhn_buf_wr_t                   da_trk_buf_wr,
+    output logic                          da_trk_rd_done_valid,
+    output logic        [ENTRY_WIDTH-1:0] da_trk_rd_done_entry,
+
+    // Read beats into a write-back buffer slot
+    output logic          da_mem_wbb_valid,
+    output lhn_wbb_fill_t da_mem_wbb,
+
+    // Read beats to a requester
+    output logic     da_dout_valid,
+    output lhn_dat_t da_dout,
+    input  logic     dout_da_ready,
+
+    // ECC events and error injection status
+    output lhn_ras_event_t da_cfg_event,
+    output logic           da_cfg_inj_done
+);
+
+  // ---------------------------------------------------------------------------
+  // Geometry and queue sizes
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned RowWidth = SLC_SET_WIDTH - BANK_WIDTH + SLC_WAY_WIDTH + 1;
+  localparam int unsigned BankRows = 1 << RowWidth;
+  localparam int unsigned ReadDepth = 4;
+  localparam int unsigned WriteDepth = 2;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OrderWidth = 4;
+  localparam int unsigned ReadCountW = $clog2(ReadDepth + 1);
+  localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned WordIndexW = $clog2(WORDS_PER_BEAT);
+
+  // The pipeline may present a request one cycle after it sampled da_pipe_space, so space is
+  // advertised only while every bank can still take two lines.
+  localparam int unsigned SpaceLimit = ReadDepth - 2;
+
+  typedef struct packed {
+    lhn_da_req_t           req;
+    logic [OrderWidth-1:0] order;
+  } read_slot_t;
+
+  typedef struct packed {
+    logic [SLC_SET_WIDTH-1:0]  set;
+    logic [SLC_WAY_WIDTH-1:0]  way;
+    logic [ENTRY_WIDTH-1:0]    entry;
+    logic                      beat;
+    logic [WORDS_PER_BEAT-1:0] full;
+    logic [WORDS_PER_BEAT-1:0] partial;
+    logic [WORDS_PER_BEAT-1:0] poison;
+    logic [BE_WIDTH-1:0]       covered;
+    logic [DATA_WIDTH-1:0]     data;
+    logic [OrderWidth-1:0]     order;
+  } write_slot_t;
+
+  typedef struct packed {
+    logic                      rmw;
+    logic [BANK_WIDTH-1:0]     bank;
+    lhn_data_dest_e            dest;
+    logic [ENTRY_WIDTH-1:0]    entry;
+    logic [WBB_SLOT_WIDTH-1:0] wbb_slot;
+    lhn_port_dest_t            port;
+    logic [SLC_SET_WIDTH-1:0]  set;
+    logic [SLC_WAY_WIDTH-1:0]  way;
+    logic                      beat;
+  } read_op_t;
+
+  typedef enum logic [1:0] {
+    S2_BUF = 2'd0,
+    S2_WBB = 2'd1,
+    S2_RMW = 2'd2
+  } s2_kind_e;
+
+  localparam int unsigned ReadSlotWidth = $bits(read_slot_t);
+  localparam int unsigned WriteSlotWidth = $bits(write_slot_t);
+
+  function automatic logic order_older(input logic [OrderWidth-1:0] a,
+                                       input logic [OrderWidth-1:0] b);
+    logic [OrderWidth-1:0] diff;
+    diff = a - b;
+    return diff[OrderWidth-1];
+  endfunction
+
+  // The bank bits of the set select the macro, the rest with way and beat select the row
+  function automatic logic [RowWidth-1:0] row_of(
+      input logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] set_in_bank, input logic [SLC_WAY_WIDTH-1:0] way,
+      input logic beat);
+    return {set_in_bank, way, beat};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Write beat classification
+  // ---------------------------------------------------------------------------
+
+  logic [    BANK_WIDTH-1:0] write_in_bank;
+  logic [WORDS_PER_BEAT-1:0] write_in_full;
+  logic [WORDS_PER_BEAT-1:0] write_in_any;
+  logic [      BE_WIDTH-1:0] write_in_cover;
+  logic [     NUM_BANKS-1:0] write_in_full_bank;
+
+  // Bytes neither valid nor written keep the array's value
+  assign write_in_cover = trk_da_wr.data.valid | trk_da_wr.data.written;
+  assign write_in_bank  = trk_da_wr.set[BANK_WIDTH-1:0];
+
+  always_comb begin
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      write_in_full[word] = &write_in_cover[word*8+:8];
+      write_in_any[word]  = |write_in_cover[word*8+:8];
+    end
+  end
+
+  assign da_trk_wr_ready = !write_in_full_bank[write_in_bank];
+
+  // ---------------------------------------------------------------------------
+  // Bank queues
+  // ---------------------------------------------------------------------------
+
+  read_slot_t                        read_head      [NUM_BANKS];
+  write_slot_t                       write_head     [NUM_BANKS];
+  logic        [      NUM_BANKS-1:0] read_valid;
+  logic        [      NUM_BANKS-1:0] write_valid;
+  logic        [      NUM_BANKS-1:0] read_pop;
+  logic        [      NUM_BANKS-1:0] write_pop;
+  logic        [      NUM_BANKS-1:0] read_push;
+  logic        [      NUM_BANKS-1:0] read_full;
+  logic        [      NUM_BANKS-1:0] bank_has_space;
+  logic        [      NUM_BANKS-1:0] head_is_read;
+  logic        [      NUM_BANKS-1:0] read_want;
+  logic        [      NUM_BANKS-1:0] rmw_want;
+  logic        [      NUM_BANKS-1:0] write_want;
+  logic        [      NUM_BANKS-1:0] rmw_busy_q;
+  logic        [      NUM_BANKS-1:0] read_beat_q;
+  logic        [       RowWidth-1:0] read_row       [NUM_BANKS];
+  logic        [BEAT_CODE_WIDTH-1:0] bank_read_data [NUM_BANKS];
+  logic                              port_credit;
+
+  logic                              read_go;
+  logic        [     BANK_WIDTH-1:0] read_bank;
+  logic        [      NUM_BANKS-1:0] read_grant;
+  logic                              write_go;
+  logic        [     BANK_WIDTH-1:0] write_bank;
+  logic        [       RowWidth-1:0] write_row;
+  logic        [ WORDS_PER_BEAT-1:0] write_lanes;
+  logic        [BEAT_CODE_WIDTH-1:0] write_code;
+  logic                              rmw_back;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic        [    OrderWidth-1:0] order_q;
+    logic        [    OrderWidth-1:0] read_order;
+    logic        [    OrderWidth-1:0] write_order;
+    logic                             write_push;
+    logic                             write_ready;
+    logic                             read_ready;
+    logic        [ ReadSlotWidth-1:0] read_out;
+    logic        [WriteSlotWidth-1:0] write_out;
+    logic        [    ReadCountW-1:0] read_count;
+    logic        [   WriteCountW-1:0] write_count;
+    logic                             read_empty;
+    logic                             write_empty;
+    read_slot_t                       read_in;
+    write_slot_t                      write_in;
+    logic                             ram_read;
+    logic                             ram_write;
+
+    assign read_push[bank] = pipe_da_req_valid &&
+                             (pipe_da_req.set[BANK_WIDTH-1:0] == BANK_WIDTH'(bank));
+    assign write_push = trk_da_wr_valid && da_trk_wr_ready && (write_in_bank == BANK_WIDTH'(bank));
+
+    // Arrival order, a read first when both arrive together
+    assign read_order = order_q;
+    assign write_order = order_q + OrderWidth'(read_push[bank]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        order_q <= '0;
+      end else if (read_push[bank] || write_push) begin
+        order_q <= order_q + OrderWidth'(read_push[bank]) + OrderWidth'(write_push);
+      end
+    end
+
+    assign read_in.req   = pipe_da_req;
+    assign read_in.order = read_order;
+
+    lhn_fifo #(
+        .WIDTH(ReadSlotWidth),
+        .DEPTH(ReadDepth)
+    ) u_read_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (read_push[bank]),
+        .in_ready (read_ready),
+        .in_data  (read_in),
+        .out_valid(read_valid[bank]),
+        .out_ready(read_pop[bank]),
+        .out_data (read_out),
+        .count    (read_count),
+        .full     (read_full[bank]),
+        .empty    (read_empty)
+    );
+
+    assign write_in.set     = trk_da_wr.set;
+    assign write_in.way     = trk_da_wr.way;
+    assign write_in.entry   = trk_da_wr.entry;
+    assign write_in.beat    = trk_da_wr.beat;
+    assign write_in.full    = write_in_full;
+    assign write_in.partial = write_in_any & ~write_in_full;
+    assign write_in.poison  = trk_da_wr.data.poison;
+    assign write_in.covered = write_in_cover;
+    assign write_in.data    = trk_da_wr.data.data;
+    assign write_in.order   = write_order;
+
+    lhn_fifo #(
+        .WIDTH(WriteSlotWidth),
+        .DEPTH(WriteDepth)
+    ) u_write_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (write_push),
+        .in_ready (write_ready),
+        .in_data  (write_in),
+        .out_valid(write_valid[bank]),
+        .out_ready(write_pop[bank]),
+        .out_data (write_out),
+        .count    (write_count),
+        .full     (write_in_full_bank[bank]),
+        .empty    (write_empty)
+    );
+
+    logic unused_fifo_status;
+    assign unused_fifo_status = ^{read_ready, read_empty, write_ready, write_count, write_empty};
+
+    assign read_head[bank] = read_slot_t'(read_out);
+    assign write_head[bank] = write_slot_t'(write_out);
+    assign bank_has_space[bank] = read_count <= ReadCountW'(SpaceLimit);
+
+    // Head of the bank in arrival order
+    assign head_is_read[bank] = read_valid[bank] && (!write_valid[bank] || order_older(
+        read_head[bank].order, write_head[bank].order
+    ));
+
+    // A read to a requester is started only when its beat has a place in the output FIFO
+    assign read_want[bank]  = head_is_read[bank] &&
+                              ((read_head[bank].req.dest != DEST_PORT) || port_credit);
+    assign rmw_want[bank]   = !head_is_read[bank] && write_valid[bank] &&
+                              (write_head[bank].partial != '0) && !rmw_busy_q[bank];
+    assign write_want[bank] = !head_is_read[bank] && write_valid[bank] &&
+                              (write_head[bank].partial == '0);
+
+    assign read_row[bank] = head_is_read[bank] ? row_of(
+        read_head[bank].req.set[SLC_SET_WIDTH-1:BANK_WIDTH],
+        read_head[bank].req.way,
+        read_beat_q[bank]
+    ) : row_of(
+        write_head[bank].set[SLC_SET_WIDTH-1:BANK_WIDTH],
+        write_head[bank].way,
+        write_head[bank].beat
+    );
+
+    // Line progress and read-modify-write hold
+    assign read_pop[bank] = read_grant[bank] && head_is_read[bank] && read_beat_q[bank];
+    assign write_pop[bank] = write_go && (write_bank == BANK_WIDTH'(bank));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_beat_q[bank] <= 1'b0;
+        rmw_busy_q[bank]  <= 1'b0;
+      end else begin
+        if (read_grant[bank] && head_is_read[bank]) begin
+          read_beat_q[bank] <= !read_beat_q[bank];
+        end
+        if (read_grant[bank] && !head_is_read[bank]) begin
+          rmw_busy_q[bank] <= 1'b1;
+        end else if (write_pop[bank]) begin
+          rmw_busy_q[bank] <= 1'b0;
+        end
+      end
+    end
+
+    // Macros
+    assign ram_read  = read_grant[bank];
+    assign ram_write = write_pop[bank];
+
+    lhn_ram_sp #(
+        .WIDTH     (BEAT_CODE_WIDTH),
+        .DEPTH     (BankRows),
+        .MASK_WIDTH(WORDS_PER_BEAT)
+    ) u_ram (
+        .clk         (clk),
+        .enable      (ram_read || ram_write),
+        .write_enable(ram_write),
+        .write_mask  (write_lanes),
+        .address     (ram_write ? write_row : read_row[bank]),
+        .write_data  (write_code),
+        .read_data   (bank_read_data[bank])
+    );
+  end
+
+  assign da_pipe_space = &bank_has_space;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      da_trk_space_freed <= 1'b0;
+    end else begin
+      da_trk_space_freed <= |read_pop;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read and write slots
+  // ---------------------------------------------------------------------------
+
+  logic [ NUM_BANKS-1:0] write_grant;
+  logic                  write_grant_valid;
+  logic [BANK_WIDTH-1:0] write_grant_index;
+
+  lhn_rr_arb #(
+      .N(NUM_BANKS)
+  ) u_read_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (read_want | rmw_want),
+      .accept     (1'b1),
+      .grant      (read_grant),
+      .grant_valid(read_go),
+      .grant_index(read_bank)
+  );
+
+  // A read-modify-write takes the write slot two cycles after its read, ahead of direct writes
+  lhn_rr_arb #(
+      .N(NUM_BANKS)
+  ) u_write_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (rmw_back ? '0 : write_want),
+      .accept     (1'b1),
+      .grant      (write_grant),
+      .grant_valid(write_grant_valid),
+      .grant_index(write_grant_index)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: array output and correction
+  // ---------------------------------------------------------------------------
+
+  logic                                                 s1_valid_q;
+  read_op_t                                             s1_op_q;
+  read_op_t                                             read_op;
+  logic     [BEAT_CODE_WIDTH-1:0]                       s1_code;
+  logic     [ WORDS_PER_BEAT-1:0][      WORD_WIDTH-1:0] s1_data;
+  logic     [ WORDS_PER_BEAT-1:0]                       s1_single;
+  logic     [ WORDS_PER_BEAT-1:0]                       s1_double;
+  logic     [ WORDS_PER_BEAT-1:0]                       s1_poisoned;
+  logic     [ WORDS_PER_BEAT-1:0]                       s1_bad;
+  logic     [ WORDS_PER_BEAT-1:0]                       s1_uncorr;
+  logic     [ WORDS_PER_BEAT-1:0][WORD_CHECK_WIDTH-1:0] s1_syndrome;
+  logic                                                 s1_to_port;
+
+  always_comb begin
+    read_op.rmw      = !head_is_read[read_bank];
+    read_op.bank     = read_bank;
+    read_op.dest     = read_head[read_bank].req.dest;
+    read_op.entry    = read_head[read_bank].req.entry;
+    read_op.wbb_slot = read_head[read_bank].req.wbb_slot;
+    read_op.port     = read_head[read_bank].req.port;
+    read_op.set      = read_head[read_bank].req.set;
+    read_op.way      = read_head[read_bank].req.way;
+    read_op.beat     = read_beat_q[read_bank];
+    if (read_op.rmw) begin
+      read_op.set  = write_head[read_bank].set;
+      read_op.way  = write_head[read_bank].way;
+      read_op.beat = write_head[read_bank].beat;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= read_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_go) begin
+      s1_op_q <= read_op;
+    end
+  end
+
+  assign s1_code = bank_read_data[s1_op_q.bank];
+
+  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_decode
+    lhn_secded_dec #(
+        .DATA_WIDTH (WORD_WIDTH),
+        .CHECK_WIDTH(WORD_CHECK_WIDTH)
+    ) u_dec (
+        .data          (s1_code[word*WORD_CODE_WIDTH+:WORD_WIDTH]),
+        .check         (s1_code[word*WORD_CODE_WIDTH+WORD_WIDTH+:WORD_CHECK_WIDTH]),
+        .corrected_data(s1_data[word]),
+        .syndrome      (s1_syndrome[word]),
+        .single_error  (s1_single[word]),
+        .double_error  (s1_double[word]),
+        .poisoned      (s1_poisoned[word])
+    );
+  end
+
+  // A stored poison pattern is not a new error, so it is returned poisoned without an event
+  assign s1_bad     = s1_double | s1_poisoned;
+  assign s1_uncorr  = s1_double & ~s1_poisoned;
+  assign s1_to_port = s1_valid_q && !s1_op_q.rmw && (s1_op_q.dest == DEST_PORT);
+
+  // ---------------------------------------------------------------------------
+  // Output FIFO to the requester
+  // ---------------------------------------------------------------------------
+
+  lhn_dat_t                        port_beat;
+  logic                            out_ready;
+  logic     [       OutCountW-1:0] out_count;
+  logic                            out_full;
+  logic                            out_empty;
+  logic     [$bits(lhn_dat_t)-1:0] out_data;
+
+  assign port_beat.opcode   = DAT_READ;
+  assign port_beat.htid     = s1_op_q.port.htid;
+  assign port_beat.tgt_port = s1_op_q.port.tgt_port;
+  assign port_beat.txn_id   = s1_op_q.port.txn_id;
+  assign port_beat.state    = s1_op_q.port.state;
+  assign port_beat.beat     = s1_op_q.beat;
+  assign port_beat.poison   = |s1_bad;
+  assign port_beat.resp_err = 1'b0;
+  assign port_beat.be       = '1;
+  assign port_beat.data     = s1_data;
+
+  lhn_fifo #(
+      .WIDTH($bits(lhn_dat_t)),
+      .DEPTH(OutDepth)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s1_to_port),
+      .in_ready (out_ready),
+      .in_data  (port_beat),
+      .out_valid(da_dout_valid),
+      .out_ready(dout_da_ready),
+      .out_data (out_data),
+      .count    (out_count),
+      .full     (out_full),
+      .empty    (out_empty)
+  );
+
+  assign da_dout = lhn_dat_t'(out_data);
+
+  // Beats already started toward the FIFO hold their places
+  assign port_credit = (32'(out_count) + 32'(s1_to_port)) < OutDepth;
+
+  logic unused_out_status;
+  assign unused_out_status = ^{out_ready, out_full, out_empty, read_full};
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: buffer, write-back buffer and merge data
+  // ---------------------------------------------------------------------------
+
+  logic                          s2_valid_q;
+  s2_kind_e                      s2_kind_q;
+  s2_kind_e                      s2_kind_d;
+  logic     [    BANK_WIDTH-1:0] s2_bank_q;
+  logic     [   ENTRY_WIDTH-1:0] s2_entry_q;
+  logic     [WBB_SLOT_WIDTH-1:0] s2_slot_q;
+  logic                          s2_beat_q;
+  logic     [    DATA_WIDTH-1:0] s2_data_q;
+  logic     [WORDS_PER_BEAT-1:0] s2_bad_q;
+  logic                          s2_load;
+
+  assign s2_load   = s1_valid_q && !s1_to_port;
+  assign s2_kind_d = s1_op_q.rmw ? S2_RMW : ((s1_op_q.dest == DEST_WBB) ? S2_WBB : S2_BUF);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s2_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_load) begin
+      s2_kind_q  <= s2_kind_d;
+      s2_bank_q  <= s1_op_q.bank;
+      s2_entry_q <= s1_op_q.entry;
+      s2_slot_q  <= s1_op_q.wbb_slot;
+      s2_beat_q  <= s1_op_q.beat;
+      s2_data_q  <= s1_data;
+      s2_bad_q   <= s1_bad;
+    end
+  end
+
+  assign da_trk_buf_wr_valid  = s2_valid_q && (s2_kind_q == S2_BUF);
+  assign da_trk_buf_wr.entry  = s2_entry_q;
+  assign da_trk_buf_wr.beat   = s2_beat_q;
+  assign da_trk_buf_wr.mode   = BUF_FILL;
+  assign da_trk_buf_wr.be     = '1;
+  assign da_trk_buf_wr.poison = s2_bad_q;
+  assign da_trk_buf_wr.data   = s2_data_q;
+
+  assign da_mem_wbb_valid     = s2_valid_q && (s2_kind_q == S2_WBB);
+  assign da_mem_wbb.slot      = s2_slot_q;
+  assign da_mem_wbb.beat      = s2_beat_q;
+  assign da_mem_wbb.poison    = s2_bad_q;
+  assign da_mem_wbb.data      = s2_data_q;
+
+  assign rmw_back             = s2_valid_q && (s2_kind_q == S2_RMW);
+
+  // Buffer read done, the cycle after the line's last beat
+  logic                   rd_done_q;
+  logic [ENTRY_WIDTH-1:0] rd_done_entry_q;
+  logic                   rd_done_d;
+
+  assign rd_done_d = da_trk_buf_wr_valid && s2_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_done_q <= 1'b0;
+    end else begin
+      rd_done_q <= rd_done_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_done_d) begin
+      rd_done_entry_q <= s2_entry_q;
+    end
+  end
+
+  assign da_trk_rd_done_valid = rd_done_q;
+  assign da_trk_rd_done_entry = rd_done_entry_q;
+
+  // ---------------------------------------------------------------------------
+  // Write datapath
+  // ---------------------------------------------------------------------------
+
+  write_slot_t                                            write_sel;
+  logic        [WORDS_PER_BEAT-1:0][      WORD_WIDTH-1:0] write_words;
+  logic        [WORDS_PER_BEAT-1:0]                       write_poison;
+  logic        [WORDS_PER_BEAT-1:0][WORD_CHECK_WIDTH-1:0] write_check;
+  logic        [WORDS_PER_BEAT-1:0][ WORD_CODE_WIDTH-1:0] write_lane_code;
+  logic                                                   inject_now;
+  logic        [WORDS_PER_BEAT-1:0]                       inject_lane;
+  logic                                                   inject_request;
+  logic                                                   inject_request_q;
+  logic                                                   inject_armed_q;
+  logic                                                   inject_double_q;
+  logic                                                   inject_done_q;
+  logic                                                   inject_arm;
+
+  assign write_go = rmw_back || write_grant_valid;
+  assign write_bank = rmw_back ? s2_bank_q : write_grant_index;
+  assign write_sel = write_head[write_bank];
+  assign write_row = row_of(
+      write_sel.set[SLC_SET_WIDTH-1:BANK_WIDTH], write_sel.way, write_sel.beat
+  );
+
+  // A merge writes every lane back, so the untouched words are scrubbed as well
+  assign write_lanes = rmw_back ? '1 : write_sel.full;
+
+  always_comb begin
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      logic [WORD_WIDTH-1:0] byte_mask;
+      for (int byte_index = 0; byte_index < 8; byte_index++) begin
+        byte_mask[byte_index*8+:8] = {8{write_sel.covered[word*8+byte_index]}};
+      end
+      if (rmw_back) begin
+        write_words[word] = (s2_data_q[word*WORD_WIDTH+:WORD_WIDTH] & ~byte_mask) |
+                            (write_sel.data[word*WORD_WIDTH+:WORD_WIDTH] & byte_mask);
+      end else begin
+        write_words[word] = write_sel.data[word*WORD_WIDTH+:WORD_WIDTH];
+      end
+
+      // Poison clears only on a word written whole
+      if (write_sel.full[word]) begin
+        write_poison[word] = write_sel.poison[word];
+      end else if (write_sel.partial[word]) begin
+        write_poison[word] = write_sel.poison[word] || s2_bad_q[word];
+      end else begin
+        write_poison[word] = s2_bad_q[word];
+      end
+    end
+  end
+
+  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_encode
+    lhn_secded_enc #(
+        .DATA_WIDTH (WORD_WIDTH),
+        .CHECK_WIDTH(WORD_CHECK_WIDTH)
+    ) u_enc (
+        .data  (write_words[word]),
+        .poison(write_poison[word]),
+        .check (write_check[word])
+    );
+
+    // Injection flips data bit 0, and bit 1 as well for a double error
+    always_comb begin
+      write_lane_code[word] = {write_check[word], write_words[word]};
+      if (inject_lane[word]) begin
+        write_lane_code[word][0] = !write_lane_code[word][0];
+        if (inject_double_q) begin
+          write_lane_code[word][1] = !write_lane_code[word][1];
+        end
+      end
+    end
+  end
+
+  assign write_code     = write_lane_code;
+
+  // ---------------------------------------------------------------------------
+  // Error injection
+  // ---------------------------------------------------------------------------
+
+  assign inject_request = cfg_da_cfg.inj_arm && (cfg_da_cfg.inj_array == INJ_DATA);
+  assign inject_arm     = inject_request && !inject_request_q;
+  assign inject_now     = inject_armed_q && write_go && (write_lanes != '0);
+
+  // Only the lowest written lane is corrupted
+  assign inject_lane    = inject_now ? (write_lanes & (~write_lanes + 1'b1)) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_request_q <= 1'b0;
+      inject_armed_q   <= 1'b0;
+      inject_double_q  <= 1'b0;
+      inject_done_q    <= 1'b0;
+    end else begin
+      inject_request_q <= inject_request;
+      inject_done_q    <= inject_now;
+      if (inject_arm) begin
+        inject_armed_q  <= 1'b1;
+        inject_double_q <= cfg_da_cfg.inj_double;
+      end else if (inject_now) begin
+        inject_armed_q <= 1'b0;
+      end
+    end
+  end
+
+  assign da_cfg_inj_done = inject_done_q;
+
+  // ---------------------------------------------------------------------------
+  // Write done
+  // ---------------------------------------------------------------------------
+
+  logic                   wr_done_q;
+  logic [ENTRY_WIDTH-1:0] wr_done_entry_q;
+  logic                   wr_done_d;
+
+  assign wr_done_d = write_go && write_sel.beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_done_q <= 1'b0;
+    end else begin
+      wr_done_q <= wr_done_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_done_d) begin
+      wr_done_entry_q <= write_sel.entry;
+    end
+  end
+
+  assign da_trk_wr_done_valid = wr_done_q;
+  assign da_trk_wr_done_entry = wr_done_entry_q;
+
+  // ---------------------------------------------------------------------------
+  // ECC events
+  // ---------------------------------------------------------------------------
+
+  logic                            event_valid_d;
+  logic                            event_valid_q;
+  lhn_ras_event_t                  event_d;
+  lhn_ras_event_t                  event_q;
+  logic           [WordIndexW-1:0] event_word;
+
+  // One event per beat, an uncorrectable word ahead of a corrected one
+  always_comb begin
+    event_word = '0;
+    for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
+      if ((s1_uncorr != '0) ? s1_uncorr[word] : s1_single[word]) begin
+        event_word = WordIndexW'(word);
+      end
+    end
+  end
+
+  assign event_valid_d     = s1_valid_q && ((s1_uncorr != '0) || (s1_single != '0));
+  assign event_d.valid     = 1'b1;
+  assign event_d.err_class = (s1_uncorr != '0) ? ERR_DATA_UNCORR : ERR_DATA_CORR;
+  assign event_d.syndrome  = s1_syndrome[event_word];
+  assign event_d.addr      = '0;
+  assign event_d.slice     = strap_slice_id;
+  assign event_d.set       = SF_SET_WIDTH'(s1_op_q.set);
+  assign event_d.way       = s1_op_q.way;
+  assign event_d.port      = '0;
+  assign event_d.opcode    = lhn_opcode_e'('0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_q <= 1'b0;
+    end else begin
+      event_valid_q <= event_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_valid_d) begin
+      event_q <= event_d;
+    end
+  end
+
+  always_comb begin
+    da_cfg_event       = event_q;
+    da_cfg_event.valid = event_valid_q;
+  end
+
+  logic unused_request_fields;
+  assign unused_request_fields = ^{cfg_da_cfg, pipe_da_req.op, write_grant, write_sel.order};
+
+endmodule
