@@ -1,0 +1,1 @@
+rtl/mem/lhn_mem_if_chk.sv
