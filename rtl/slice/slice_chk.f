@@ -1,0 +1,1 @@
+rtl/slice/lhn_slice_dout_chk.sv
