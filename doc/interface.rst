@@ -846,10 +846,9 @@ acknowledged only after every invalidation has been collected.
 
 The rows for reads, upgrades, evictions, I/O writes, READ_ONCE and the
 internal transactions follow the decision procedure of the message-level
-protocol model (``model/lhn_msg.m``). ATOMIC and writes from requester ports
-are not in that model. Rows R10 and U4, a RD_SHARED from a sharer and a clean
-eviction from an O owner are cases that the model treats as requester errors
-and never reaches.
+protocol model, which is described in the protocol models document. ATOMIC
+and writes from requester ports are not in that model. Rows R10, U4 and E7
+are requester protocol errors in the model and here alike.
 
 Reads
 -----
@@ -943,7 +942,8 @@ with COMP_ACK.
      - unchanged
      - DAT_FWD
    * - R10
-     - RD_SHARED or RD_UNIQUE, O(o, P) with R = o, or U(u) with R = u
+     - RD_SHARED or RD_UNIQUE, O(o, P) with R = o, or U(u) with R = u;
+       RD_SHARED, S(P) or O(o, P) with R in P
      - none
      - none
      - none
@@ -951,9 +951,10 @@ with COMP_ACK.
      - unchanged
      - ERROR
 
-A RD_SHARED from a requester that is already a sharer is answered by row R2
-or R3 and leaves P unchanged. A RD_UNIQUE from a sharer (rows R6 to R8) is
-legal and replaces its copy. Row R10 is the READ_FROM_OWNER protocol error.
+A RD_SHARED from a requester that is already a holder, and a RD_UNIQUE from
+the owner or the unique holder, are answered by row R10, the READ_FROM_OWNER
+protocol error. A RD_UNIQUE from a sharer (rows R6 to R8) is legal and
+replaces its copy.
 While a line has an owner or a unique holder, an SLC copy of it may be stale
 and is never returned. It is replaced or invalidated before the line has no
 owner again (rows E1, W3, W4, B2, C2 and C3).
@@ -995,9 +996,9 @@ COMP_FAIL with COMP_ACK.
    * - U4
      - U(u), R = u
      - none
-     - E
-     - U(R)
-     - COMP(E) at once
+     - none
+     - unchanged
+     - ERROR
    * - U5
      - R not in P (I, S, O or U)
      - none
@@ -1008,8 +1009,9 @@ COMP_FAIL with COMP_ACK.
 Row U2 lets a producer that has shared its modified line write it again
 without a writeback. In row U3 the owner's dirty data is discarded, because
 R's shared copy holds the same data and R becomes responsible for it. Row
-U5 is the losing side of two racing upgrades (section 9). Row U4 cannot
-arise from requesters that keep the obligations of section 5.
+U5 is the losing side of two racing upgrades (section 9). Row U4 is a
+requester protocol error, because UPGRADE is legal only from S or O, and it
+cannot arise from requesters that keep the obligations of section 5.
 
 Evictions
 ---------
@@ -1068,11 +1070,17 @@ clean data is dropped.
      - R removed
      - unchanged
      - COMP
+   * - E7
+     - WB_CLEAN or EVICT
+     - R is o of O(o, P)
+     - unchanged
+     - unchanged
+     - ERROR
 
 Row E5 answers an eviction that a snoop has overtaken. The requester's line
 is already I, and no data moves. The owner of an O line must evict with
-WB_DIRTY. A WB_CLEAN or EVICT from it is treated as row E1, so that its
-dirty data is not lost. A WB_DIRTY from a holder that a CLEAN has turned
+WB_DIRTY. A WB_CLEAN or EVICT from it is a requester protocol error (row
+E7), and the SF keeps it as the owner. A WB_DIRTY from a holder that a CLEAN has turned
 from O into S is answered by row E6, because the CLEAN has already written
 its data to memory.
 
@@ -1145,6 +1153,8 @@ answers, R then sends its data, and the response follows the write.
      - INV_DATA to u
      - u's data if u returned data, else SLC/mem
 
+Base data from an owner replaces base data from the SLC or memory whichever
+arrives first, and neither replaces a byte that R has written.
 WR_UNIQUE_PTL and WR_UNIQUE_FULL are answered with COMP. An ATOMIC is
 answered with its old-value beat, computed from the base data, and the new
 line is written to the SLC. In row W6 a dirty owner's data is discarded,
@@ -1977,10 +1987,12 @@ Code  Name               Cause
 0x06  RESEND_NO_RETRY    resend = 1 with no retried request of that txn_id.
 0x07  DAT_UNEXPECTED     DAT in beat that no transaction expects.
 0x08  ACK_UNEXPECTED     COMP_ACK that no transaction expects.
-0x09  READ_FROM_OWNER    RD_SHARED or RD_UNIQUE from the recorded owner.
+0x09  READ_FROM_OWNER    RD_SHARED from a holder, RD_UNIQUE from the owner.
 0x0A  FWD_NO_DATA        Forwarding snoop answered without data.
 0x0B  SNP_RESP_UNEXP     SNP_RESP for which no snoop is outstanding.
 0x0C  IO_BAD_BURST       Illegal AXI burst on the I/O port.
+0x0D  BAD_STATE          UPGRADE from the unique holder, WB_CLEAN or EVICT
+                         from the owner (rows U4 and E7).
 ====  =================  ====================================================
 
 Error injection
