@@ -143,12 +143,20 @@ for test_list in "${test_lists[@]}"; do
       continue
     fi
 
+    # +sims=a,b limits a test to the named simulators
     seed=
+    line_sims=$sims
     for plusarg in "${plusargs[@]}"; do
       [[ $plusarg == +seed=* ]] && seed=${plusarg#+seed=}
+      if [[ $plusarg == +sims=* ]]; then
+        line_sims=
+        for sim in $sims; do
+          [[ ",${plusarg#+sims=}," == *",$sim,"* ]] && line_sims+=" $sim"
+        done
+      fi
     done
 
-    for sim in $sims; do
+    for sim in $line_sims; do
       if [[ -z $top || -z $file_list ]]; then
         report FAIL "${name:-?}" "$sim" "$known" "bad line in $test_list"
       elif [[ ! -f $file_list ]]; then

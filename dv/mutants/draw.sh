@@ -98,7 +98,8 @@ if [[ $((${#control[@]} + ${#other[@]})) -lt $count ]]; then
   echo "draw: $unit has $((${#control[@]} + ${#other[@]})) usable lines, too few for $count" >&2
   exit 1
 fi
-control_count=$(((count + 1) / 2))
+# LHN_MUTANT_CONTROL sets the control share of this draw, to keep the whole table at half
+control_count=${LHN_MUTANT_CONTROL:-$(((count + 1) / 2))}
 [[ ${#control[@]} -lt $control_count ]] && control_count=${#control[@]}
 other_count=$((count - control_count))
 if [[ ${#other[@]} -lt $other_count ]]; then
