@@ -1,0 +1,1 @@
+rtl/pipe/lhn_pipe_chk.sv
