@@ -7,6 +7,7 @@
 
 // Bound checkers sample rst_n in their disable conditions, which also drives asynchronous resets
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*/lhn_rst_sync.sv" -match "*u_rst_sync.last_q'*"
 
 // The last macro column is padded when the width is not a multiple of the macro width, and the pad bits are never read
 lint_off -rule UNUSEDSIGNAL -file "*/lhn_ram_*_tiles.sv" -match "*'read_data_wide'*"

@@ -178,14 +178,18 @@ module lhn_mem_rd
   logic                         r_event;
   logic                         port_room;
   logic                         evt_room;
+  logic                         r_skid_ready;
+
+  // RREADY stays low through reset and initialization, when no read can be outstanding
+  assign slc_mem_r_ready = r_skid_ready && init_done;
 
   lhn_skid #(
       .WIDTH(RWidth)
   ) u_r_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (mem_slc_r_valid),
-      .in_ready (slc_mem_r_ready),
+      .in_valid (mem_slc_r_valid && init_done),
+      .in_ready (r_skid_ready),
       .in_data  (mem_slc_r),
       .out_valid(r_valid),
       .out_ready(r_pop),

@@ -458,7 +458,8 @@ module lhn_mem_wr
   logic b_error;
 
   assign b_error         = mem_slc_b.resp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR};
-  assign slc_mem_b_ready = b_evt_room;
+  // BREADY stays low through reset and initialization, when no write can be outstanding
+  assign slc_mem_b_ready = b_evt_room && init_done;
 
   // ---------------------------------------------------------------------------
   // Table and slot update
