@@ -34,10 +34,16 @@ while IFS=$'\t' read -r id unit file line_number old new test_name waiver; do
   mkdir -p "$copy"
   cp -r rtl dv "$copy/"
 
-  text=$(sed -n "${line_number}p" "$copy/$file" 2>/dev/null)
-  if [[ $(sed -E 's/^\s+//; s/\s+$//' <<<"$text") != "$old" ]]; then
+  # The drawn line is found again by its text, nearest its recorded number, since later edits move lines
+  found=$(OLD_TEXT="$old" awk -v l="$line_number" '
+    { t = $0; sub(/^[ \t]+/, "", t); sub(/[ \t]+$/, "", t) }
+    t == ENVIRON["OLD_TEXT"] { d = NR - l; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
+    END { print best }' "$copy/$file" 2>/dev/null)
+  if [[ -z $found ]]; then
     outcome="line gone"
   else
+    line_number=$found
+    text=$(sed -n "${line_number}p" "$copy/$file")
     indent=${text%%[![:space:]]*}
     MUTANT_LINE="$indent$new" awk -v l="$line_number" 'NR == l { print ENVIRON["MUTANT_LINE"]; next } { print }' \
       "$file" >"$copy/$file"
