@@ -1,0 +1,173 @@
+// -----------------------------------------------------------------------------
+// lhn_trk_issue.sv
+// Oldest-first pass issue with set and bank masking
+// -----------------------------------------------------------------------------
+
+module lhn_trk_issue
+  import lhn_pkg::*;
+  import lhn_trk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Entry state
+    input lhn_trk_view_t [NUM_ENTRIES-1:0] entry_view,
+    input logic          [NUM_ENTRIES-1:0] link_en,
+    input logic          [NUM_ENTRIES-1:0] claim_block,
+
+    // A chain head linked this cycle
+    input logic                           new_valid,
+    input logic         [ENTRY_WIDTH-1:0] new_entry,
+    input lhn_trk_req_t                   new_req,
+
+    // Sets and banks the pipeline cannot take
+    input lhn_pipe_busy_t pipe_trk_busy,
+
+    // Issue
+    output logic      [NUM_ENTRIES-1:0] pass_en,
+    output logic                        trk_pipe_pass_valid,
+    output lhn_pass_t                   trk_pipe_pass
+);
+
+  logic          [NUM_ENTRIES-1:0] is_lookup;
+  logic          [NUM_ENTRIES-1:0] is_complete;
+  logic          [NUM_ENTRIES-1:0] busy;
+  logic          [NUM_ENTRIES-1:0] ready;
+  logic          [NUM_ENTRIES-1:0] ready_complete;
+  logic          [NUM_ENTRIES-1:0] request;
+  logic          [NUM_ENTRIES-1:0] grant;
+  logic                            grant_valid;
+  logic          [ENTRY_WIDTH-1:0] grant_index;
+  logic                            new_busy;
+  logic                            bypass;
+  lhn_trk_view_t                   grant_view;
+  logic                            pass_valid_d;
+  lhn_pass_t                       pass_d;
+  logic                            pass_valid_q;
+  lhn_pass_t                       pass_q;
+  logic                            unused_new_fields;
+
+  // ---------------------------------------------------------------------------
+  // Set and bank masking
+  // ---------------------------------------------------------------------------
+
+  // The pass on the output this cycle is masked here as well, whatever the pipeline reports
+  function automatic logic set_busy(input logic [LINE_ADDR_WIDTH-1:0] line,
+                                    input lhn_pipe_busy_t pipe_busy, input logic output_valid,
+                                    input logic [SLC_SET_WIDTH-1:0] output_set);
+    logic [SLC_SET_WIDTH-1:0] set;
+    logic                     hit;
+    set = slc_set_of(line);
+    hit = pipe_busy.bank_block[bank_of(line)];
+    for (int slot = 0; slot < PIPE_BUSY_SLOTS; slot++) begin
+      hit = hit || (pipe_busy.set_valid[slot] && (pipe_busy.set[slot] == set));
+    end
+    hit = hit || (output_valid && (output_set == set));
+    return hit;
+  endfunction
+
+  always_comb begin
+    for (int index = 0; index < NUM_ENTRIES; index++) begin
+      is_lookup[index] = (entry_view[index].phase == PHASE_LOOKUP);
+      is_complete[index] = (entry_view[index].phase == PHASE_COMPLETE);
+      busy[index] = set_busy(entry_view[index].req.line_addr, pipe_trk_busy, pass_valid_q,
+                             slc_set_of(pass_q.line_addr));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Oldest ready entry
+  // ---------------------------------------------------------------------------
+
+  // Completion passes go ahead of every lookup
+  always_comb begin
+    for (int index = 0; index < NUM_ENTRIES; index++) begin
+      ready[index] = entry_view[index].head && (is_lookup[index] || is_complete[index]) &&
+                     !busy[index] && !claim_block[index];
+    end
+  end
+
+  assign ready_complete = ready & is_complete;
+  assign request        = (|ready_complete) ? ready_complete : ready;
+
+  lhn_age_arb #(
+      .N(NUM_ENTRIES)
+  ) u_age_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc      (link_en),
+      .request    (request),
+      .grant      (grant),
+      .grant_valid(grant_valid),
+      .grant_index(grant_index)
+  );
+
+  // A head linked this cycle is younger than every entry, so it goes only when no other is ready
+  assign new_busy = set_busy(
+      new_req.line_addr, pipe_trk_busy, pass_valid_q, slc_set_of(pass_q.line_addr)
+  );
+  assign bypass = !grant_valid && new_valid && !new_busy;
+
+  always_comb begin
+    grant_view = '0;
+    for (int index = 0; index < NUM_ENTRIES; index++) begin
+      if (grant[index]) begin
+        grant_view = grant_view | entry_view[index];
+      end
+    end
+  end
+
+  assign pass_en = grant | (bypass ? decode(new_entry) : '0);
+
+  // A pass carries no atomic operation or byte offset
+  assign unused_new_fields = ^{new_req.atomic_op, new_req.atomic_size, new_req.offset};
+
+  // ---------------------------------------------------------------------------
+  // Pass register
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    pass_valid_d = grant_valid || bypass;
+    pass_d       = '0;
+    if (grant_valid) begin
+      pass_d.kind          = (grant_view.phase == PHASE_COMPLETE) ? PASS_COMPLETE : PASS_LOOKUP;
+      pass_d.entry         = grant_index;
+      pass_d.opcode        = grant_view.req.opcode;
+      pass_d.line_addr     = grant_view.req.line_addr;
+      pass_d.src_port      = grant_view.req.src_port;
+      pass_d.txn_id        = grant_view.req.txn_id;
+      pass_d.sf_way_valid  = grant_view.sf_way_valid;
+      pass_d.sf_way        = grant_view.sf_way;
+      pass_d.slc_way_valid = grant_view.slc_way_valid;
+      pass_d.slc_way       = grant_view.slc_way;
+      pass_d.snoop         = grant_view.snoop;
+      pass_d.buf_dirty     = grant_view.buf_dirty;
+      pass_d.mem_err       = grant_view.mem_err;
+    end else begin
+      pass_d.kind      = PASS_LOOKUP;
+      pass_d.entry     = new_entry;
+      pass_d.opcode    = new_req.opcode;
+      pass_d.line_addr = new_req.line_addr;
+      pass_d.src_port  = new_req.src_port;
+      pass_d.txn_id    = new_req.txn_id;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_valid_q <= 1'b0;
+    end else begin
+      pass_valid_q <= pass_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_valid_d) begin
+      pass_q <= pass_d;
+    end
+  end
+
+  assign trk_pipe_pass_valid = pass_valid_q;
+  assign trk_pipe_pass       = pass_q;
+
+endmodule

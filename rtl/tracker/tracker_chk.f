@@ -1,0 +1,2 @@
+rtl/tracker/lhn_trk_retry_fifo_chk.sv
+rtl/tracker/lhn_tracker_chk.sv
