@@ -1,0 +1,89 @@
+// -----------------------------------------------------------------------------
+// lhn_fab_out_queue_chk.sv
+// Bound assertions for lhn_fab_out_queue
+// -----------------------------------------------------------------------------
+
+module lhn_fab_out_queue_chk #(
+    parameter  int OUTPUTS    = 17,
+    parameter  int DEPTH      = 4,
+    parameter  int WINDOW     = 2,
+    localparam int CountWidth = $clog2(DEPTH + 1)
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               in_valid,
+    input logic [   OUTPUTS-1:0]              in_dest,
+    input logic [     DEPTH-1:0]              entry_valid_q,
+    input logic [     DEPTH-1:0][OUTPUTS-1:0] entry_dest_q,
+    input logic [    WINDOW-1:0]              head_pop,
+    input logic [CountWidth-1:0]              count_q
+);
+
+  logic [CountWidth-1:0] valid_count;
+
+  always_comb begin
+    valid_count = '0;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      valid_count = valid_count + CountWidth'(entry_valid_q[slot]);
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); a_count_bound :
+  assert property (count_q <= CountWidth'(DEPTH))
+  else $error("lhn_fab_out_queue count %0d exceeds %0d", count_q, DEPTH);
+
+  a_count_matches :
+  assert property (count_q == valid_count)
+  else $error("lhn_fab_out_queue count %0d, valid entries %0d", count_q, valid_count);
+
+  a_in_dest_onehot :
+  assert property (in_valid |-> $onehot(in_dest))
+  else $error("lhn_fab_out_queue entry names no output");
+
+  for (genvar slot = 0; slot < DEPTH; slot++) begin : g_slot
+    a_dest_onehot :
+    assert property (entry_valid_q[slot] |-> $onehot(entry_dest_q[slot]))
+    else $error("lhn_fab_out_queue entry %0d names no single output", slot);
+
+    if (slot > 0) begin : g_packed
+      a_packed :
+      assert property (entry_valid_q[slot] |-> entry_valid_q[slot-1])
+      else $error("lhn_fab_out_queue entry %0d valid above a hole", slot);
+    end
+  end
+
+  for (genvar slot = 0; slot < WINDOW; slot++) begin : g_window
+    a_pop_valid :
+    assert property (head_pop[slot] |-> entry_valid_q[slot])
+    else $error("lhn_fab_out_queue popped empty entry %0d", slot);
+
+    for (genvar older = 0; older < slot; older++) begin : g_older
+      a_order_per_output :
+      assert property (head_pop[slot] && entry_valid_q[older] && !head_pop[older]
+                       |-> (entry_dest_q[older] & entry_dest_q[slot]) == '0)
+      else
+        $error(
+            "lhn_fab_out_queue entry %0d passed older entry %0d to the same output", slot, older
+        );
+    end
+  end
+
+endmodule
+
+bind lhn_fab_out_queue lhn_fab_out_queue_chk #(
+    .OUTPUTS(OUTPUTS),
+    .DEPTH  (DEPTH),
+    .WINDOW (WINDOW)
+) u_lhn_fab_out_queue_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (in_valid),
+    .in_dest      (in_dest),
+    .entry_valid_q(entry_valid_q),
+    .entry_dest_q (entry_dest_q),
+    .head_pop     (head_pop),
+    .count_q      (count_q)
+);
