@@ -1,0 +1,1 @@
+rtl/cfg/lhn_cfg_ras_chk.sv
