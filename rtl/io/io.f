@@ -1,0 +1,4 @@
+rtl/io/lhn_io_pkg.sv
+rtl/io/lhn_io_read.sv
+rtl/io/lhn_io_write.sv
+rtl/io/lhn_io_port.sv

@@ -1,0 +1,3 @@
+rtl/io/lhn_io_read_chk.sv
+rtl/io/lhn_io_write_chk.sv
+rtl/io/lhn_io_port_chk.sv

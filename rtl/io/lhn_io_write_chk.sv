@@ -1,0 +1,93 @@
+// -----------------------------------------------------------------------------
+// lhn_io_write_chk.sv
+// Bound assertions for lhn_io_write
+// -----------------------------------------------------------------------------
+
+module lhn_io_write_chk
+  import lhn_pkg::*;
+  import lhn_io_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      init_done,
+    input logic                      hn_io_aw_ready,
+    input logic                      hn_io_w_ready,
+    input logic [  IO_TABLE_WIDTH:0] accept_ptr_q,
+    input logic [  IO_TABLE_WIDTH:0] w_ptr_q,
+    input logic [  IO_TABLE_WIDTH:0] b_ptr_q,
+    input logic [   IO_SLOT_WIDTH:0] head_q,
+    input logic [   IO_SLOT_WIDTH:0] issue_q,
+    input logic [   IO_SLOT_WIDTH:0] tail_q,
+    input logic                      wr_req_valid,
+    input logic                      wr_req_ready,
+    input logic [IO_TABLE_WIDTH-1:0] issue_txn,
+    input logic [  AXI_ID_WIDTH-1:0] table_id      [IO_WRITES_MAX],
+    input logic [ IO_WRITES_MAX-1:0] table_complete,
+    input logic                      b_valid,
+    input logic                      wrgo_valid,
+    input logic                      wrgo_ready
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); a_ready_after_init :
+  assert property ((hn_io_aw_ready || hn_io_w_ready) |-> init_done)
+  else $error("AWREADY or WREADY before the slices are initialized");
+
+  a_table_order :
+  assert property (((accept_ptr_q - w_ptr_q) <= (accept_ptr_q - b_ptr_q))
+                   && ((accept_ptr_q - b_ptr_q) <= (IO_TABLE_WIDTH + 1)'(IO_WRITES_MAX)))
+  else $error("write table pointers out of order");
+
+  a_ring_order :
+  assert property (((head_q - issue_q) <= (head_q - tail_q))
+                   && ((head_q - tail_q) <= (IO_SLOT_WIDTH + 1)'(IO_SLOTS)))
+  else $error("write slot pointers out of order");
+
+  a_grant_room :
+  assert property (wrgo_valid |-> wrgo_ready)
+  else $error("write grant arrived with its queue full");
+
+  // A line of a write starts only when every older write of its ID is complete
+  for (genvar entry = 0; entry < IO_WRITES_MAX; entry++) begin : g_order
+    logic [IO_TABLE_WIDTH-1:0] entry_age;
+    logic [IO_TABLE_WIDTH-1:0] issue_age;
+
+    assign entry_age = IO_TABLE_WIDTH'(entry) - b_ptr_q[IO_TABLE_WIDTH-1:0];
+    assign issue_age = issue_txn - b_ptr_q[IO_TABLE_WIDTH-1:0];
+
+    a_same_id_order :
+    assert property (wr_req_valid && wr_req_ready && (entry_age < issue_age)
+                     && (table_id[entry] == table_id[issue_txn])
+                     |-> table_complete[entry])
+    else $error("write line issued before older write %0d of its ID completed", entry);
+  end
+
+  a_b_complete :
+  assert property (b_valid |-> table_complete[b_ptr_q[IO_TABLE_WIDTH-1:0]])
+  else $error("B offered for an incomplete write");
+
+endmodule
+
+bind lhn_io_write lhn_io_write_chk u_lhn_io_write_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .init_done     (init_done),
+    .hn_io_aw_ready(hn_io_aw_ready),
+    .hn_io_w_ready (hn_io_w_ready),
+    .accept_ptr_q  (accept_ptr_q),
+    .w_ptr_q       (w_ptr_q),
+    .b_ptr_q       (b_ptr_q),
+    .head_q        (head_q),
+    .issue_q       (issue_q),
+    .tail_q        (tail_q),
+    .wr_req_valid  (wr_req_valid),
+    .wr_req_ready  (wr_req_ready),
+    .issue_txn     (issue_txn),
+    .table_id      (table_id_q),
+    .table_complete(table_complete),
+    .b_valid       (b_valid),
+    .wrgo_valid    (wrgo_valid),
+    .wrgo_ready    (wrgo_ready)
+);
