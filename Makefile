@@ -13,15 +13,11 @@ BUILD := build
 # Builds to check
 # -----------------------------------------------------------------------------
 
-# An entry is top:list.f, with further lists joined by +. The shipped build
-# replaces the common library entries once rtl/lhn_top.f exists.
-COMMON_TOPS := lhn_fifo lhn_skid lhn_rr_arb lhn_age_arb lhn_secded_enc lhn_secded_dec \
-               lhn_ram_sp lhn_ram_1r1w lhn_rst_sync lhn_clk_gate
+# An entry is top:list.f, with further lists joined by +. The shipped build is
+# lhn_top. The clock gate is not used by it and is linted on its own.
+LINT_TOPS ?= lhn_top:rtl/lhn_top.f+rtl/lhn_top_chk.f lhn_clk_gate:rtl/common/common.f
 
-LINT_TOPS ?= $(foreach top,$(COMMON_TOPS),$(top):rtl/common/common.f+rtl/common/common_chk.f)
-
-# The clock gate is a black box in the elaboration check, so it is no top there
-ELAB_TOPS ?= $(foreach top,$(filter-out lhn_clk_gate,$(COMMON_TOPS)),$(top):rtl/common/common.f)
+ELAB_TOPS ?= lhn_top:rtl/lhn_top.f
 
 # -----------------------------------------------------------------------------
 # Options
