@@ -190,6 +190,11 @@ function automatic lhn_decision lhn_decide(lhn_line_view v, int r, lhn_opcode_e 
         d.row = "R10";
         d.err = 1'b1;
         d.ans = ANS_ERROR;
+      end else if (op == OP_RD_SHARED && holder) begin
+        // A recorded sharer asking again is a requester error, SF unchanged
+        d.row = "R10S";
+        d.err = 1'b1;
+        d.ans = ANS_ERROR;
       end else if (op == OP_RD_SHARED) begin
         d.ans = ANS_DATA;
         case (v.sf)
@@ -254,6 +259,11 @@ function automatic lhn_decision lhn_decide(lhn_line_view v, int r, lhn_opcode_e 
       if (!holder) begin
         d.row = "U5";
         d.ans = ANS_COMP_FAIL;
+      end else if (v.sf == SF_U) begin
+        // UPGRADE is legal only from S or O, so the U holder gets ERROR
+        d.row = "U4";
+        d.err = 1'b1;
+        d.ans = ANS_ERROR;
       end else begin
         d.ans = ANS_COMP;
         d.snoop_all(others, SNP_INV);
@@ -266,26 +276,24 @@ function automatic lhn_decision lhn_decide(lhn_line_view v, int r, lhn_opcode_e 
             d.row = (v.owner == r) ? "U2" : "U3";
             d.grant(CS_M);
           end
-          default: begin
-            d.row = "U4";
-            d.grant(CS_M);
-          end
+          default: ;
         endcase
       end
     end
 
     OP_WB_DIRTY, OP_WB_CLEAN, OP_EVICT: begin
       if (!holder) begin
-        d.row   = "E6";
+        d.row   = "E5";
         d.ans   = ANS_COMP;
         d.stale = 1'b1;
       end else if ((v.sf == SF_O || v.sf == SF_U) && v.owner == r && op == OP_WB_DIRTY) begin
         d.row = "E1";
         d.ans = ANS_WR_GO;
       end else if (v.sf == SF_O && v.owner == r) begin
-        // A clean eviction from the owner of O keeps its dirty data
-        d.row = "E1";
-        d.ans = ANS_WR_GO;
+        // The owner holds dirty data, so a clean eviction from it is an error
+        d.row = "E1E";
+        d.err = 1'b1;
+        d.ans = ANS_ERROR;
       end else if (v.sf == SF_U && op == OP_WB_CLEAN) begin
         if (v.slc_absent_sure()) begin
           d.row = "E2";
@@ -303,7 +311,7 @@ function automatic lhn_decision lhn_decide(lhn_line_view v, int r, lhn_opcode_e 
         d.row = "E4";
         d.ans = ANS_COMP;
       end else begin
-        d.row = "E5";
+        d.row = "E6";
         d.ans = ANS_COMP;
       end
     end

@@ -23,6 +23,8 @@ class lhn_ref_home;
   // Memory reads by HTID: line and whether the read failed
   lhn_laddr_t   mem_rd_line[int];
   bit           mem_rd_err[int];
+  lhn_laddr_t   io_base_line[int];
+  bit [63:0]    io_base_be[int];
   longint       mem_rd_cycle[int];
 
   // Distinct lines filled into each SLC set, keyed by slice and set
@@ -79,6 +81,8 @@ class lhn_ref_home;
     live.delete();
     mem_rd_line.delete();
     mem_rd_err.delete();
+    io_base_line.delete();
+    io_base_be.delete();
     mem_rd_cycle.delete();
     slc_filled.delete();
     sf_lines.delete();
@@ -709,6 +713,54 @@ class lhn_ref_home;
       rec.mem_err_cycle.push_back(lhn_clock::now);
       rec.mem_err_htid.push_back(htid);
     end
+    late_base_read(htid, line, err);
+  endfunction
+
+  // The base read of a write or atomic may end after the WR_GO that committed
+  // it, so a failed one poisons the stored result and the answer afterwards
+  function void late_base_read(int htid, lhn_laddr_t line, bit err);
+    lhn_ref_line  rec;
+    bit [7:0]     words;
+    if (io_base_line.exists(htid) && io_base_line[htid] == line) begin
+      bit [63:0] be;
+      be = io_base_be[htid];
+      io_base_line.delete(htid);
+      io_base_be.delete(htid);
+      if (err) poison_home(get_line(line), ~lhn_words_whole(be));
+      return;
+    end
+    foreach (live[i]) begin
+      lhn_ref_txn t;
+      t = live[i];
+      if (!t.base_pending || t.htid != htid || t.line != line || t.final_seen) continue;
+      t.base_pending = 1'b0;
+      if (!err) return;
+      rec = get_line(line);
+      if (t.op == OP_ATOMIC) begin
+        words            = '1;
+        t.exp_old_err    = 1'b1;
+        t.exp_old_poison = 1'b1;
+        t.exp_olds.delete();
+        t.exp_old_any    = 1'b1;
+      end else begin
+        words              = ~lhn_words_whole(t.wbe);
+        t.expect_write_err = 1'b1;
+      end
+      poison_home(rec, words);
+      return;
+    end
+  endfunction
+
+  function void poison_home(lhn_ref_line rec, bit [7:0] words);
+    lhn_ref_value values[$];
+    foreach (rec.home[k]) begin
+      lhn_ref_value value;
+      value         = rec.home[k].copy();
+      value.poison  |= words;
+      value.unknown |= words;
+      values.push_back(value);
+    end
+    set_home(rec, values);
   endfunction
 
   // A memory write carries a value the line has held at home
@@ -734,6 +786,11 @@ class lhn_ref_home;
     if (mem_rd_cycle[t.htid] < t.stamp) return 1'b0;
     err = mem_rd_err[t.htid];
     return 1'b1;
+  endfunction
+
+  function bit mem_seen_of(lhn_ref_txn t, lhn_laddr_t line);
+    bit err;
+    return mem_read_of(t, line, err);
   endfunction
 
   function void mem_read_consume(int htid, lhn_laddr_t line);
@@ -835,6 +892,9 @@ class lhn_ref_home;
       return;
     end
     set_home(rec, keep);
+
+    // A failed base read leaves the words not written whole poisoned
+    if (!op.full() && mem_err_since(rec, op.start)) poison_home(rec, ~lhn_words_whole(op.be));
     foreach (rec.io_float[k]) begin
       if (rec.io_float[k] == op) begin
         rec.io_float.delete(k);
@@ -1400,6 +1460,10 @@ class lhn_ref_home;
       remove_pending(rec, a.txn);
     end
     row_hits[w.dec.row]++;
+    if (a.htid >= 0) begin
+      io_base_line.delete(a.htid);
+      io_base_be.delete(a.htid);
+    end
     effects(a, w, rec);
     note_sf(rec);
     check_inclusion(rec);
@@ -1657,6 +1721,16 @@ class lhn_ref_home;
       wpoison_words = lhn_words_touched(be & {{32{t.wpoison[1]}}, {32{t.wpoison[0]}}});
     end
 
+    // Base data still to come from memory
+    if (!full && !(own != null && own.resp_seen && own.rsp.data_to_home)) begin
+      if (t != null && !mem_seen_of(t, rec.line)) t.base_pending = 1'b1;
+      if (t == null && wop != null && a.htid >= 0 &&
+          !(mem_rd_line.exists(a.htid) && mem_rd_line[a.htid] == rec.line)) begin
+        io_base_line[a.htid] = rec.line;
+        io_base_be[a.htid]   = be;
+      end
+    end
+
     if (t != null && t.op == OP_ATOMIC) begin
       bit [PA_WIDTH-1:0] addr;
       bit [63:0]         word_mask;
@@ -1762,8 +1836,10 @@ class lhn_ref_home;
     end
     if (count > SF_WAYS) begin
       string text;
-      text = "";
-      foreach (sf_lines[key][line]) text = {text, " ", lhn_addr_str(line), ":", lines[line].view.str()};
+      bit    tracked[lhn_laddr_t];
+      text    = "";
+      tracked = sf_lines[key];
+      foreach (tracked[line]) text = {text, " ", lhn_addr_str(line), ":", lines[line].view.str()};
       fail($sformatf("slice %0d SF set %0d tracks %0d lines, more than its %0d ways:%0s",
                      lhn_slice_of_line(rec.line), sf_set_of(rec.line), count, SF_WAYS, text));
     end

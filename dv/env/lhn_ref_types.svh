@@ -139,6 +139,7 @@ class lhn_ref_txn;
   bit          exp_old_any;
   bit          exp_old_poison;
   bit          exp_old_err;
+  bit          base_pending;
 
   function new(int txn_serial, int req_port, lhn_req_t request, longint accept_cycle);
     serial      = txn_serial;

@@ -286,6 +286,8 @@ package lhn_top_test_pkg;
       end
       env.wait_init();
       case (test)
+        "smoke_read":             smoke_read();
+        "smoke_writeback":        smoke_writeback();
         "dt_reads":               dt_reads();
         "dt_upgrades":            dt_upgrades();
         "dt_evictions":           dt_evictions();
@@ -366,6 +368,42 @@ package lhn_top_test_pkg;
     endtask
 
     // -------------------------------------------------------------------------
+    // Bring-up
+    // -------------------------------------------------------------------------
+
+    // One RD_SHARED to a line that no cache and no SLC holds
+    task smoke_read();
+      lhn_laddr_t line;
+      lhn_rn_op   o;
+      line = fresh_line();
+      run_op(4, OP_RD_SHARED, line, o);
+      check(!o.got_error && o.rerr == 0, "RD_SHARED to an uncached line failed");
+      check(o.rstate == CS_E, $sformatf("RD_SHARED to an uncached line granted %0s", o.rstate.name()));
+      check(env.rn[4].state_of(line) == CS_E, "the line is not held in E after the read");
+      check(env.mem[slice_of_l(line)].reads_done == 1, "the read did not go to memory exactly once");
+      evict_line(4, line);
+    endtask
+
+    // One WB_DIRTY of a stored line, then a read that must see the stored data
+    task smoke_writeback();
+      lhn_laddr_t line;
+      lhn_rn_op   o;
+      int         prior;
+      line = fresh_line();
+      do_op(1, OP_RD_UNIQUE, line);
+      store(1, line);
+      check(env.rn[1].state_of(line) == CS_M, "the line is not held in M after the store");
+      prior = hits("E1");
+      run_op(1, OP_WB_DIRTY, line, o);
+      check(!o.got_error, "WB_DIRTY answered ERROR");
+      expect_row("E1", prior);
+      check(env.rn[1].state_of(line) == CS_I, "the line is still held after WB_DIRTY");
+      run_op(4, OP_RD_SHARED, line, o);
+      check(!o.got_error && o.rerr == 0, "the read after WB_DIRTY failed");
+      release_line(line);
+    endtask
+
+    // -------------------------------------------------------------------------
     // Outcome tables
     // -------------------------------------------------------------------------
 
@@ -439,26 +477,39 @@ package lhn_top_test_pkg;
       case_row("R9", 4, OP_RD_UNIQUE, line);
       release_line(line);
 
-      // R10: a read from the recorded owner
+      // R10: a read from the recorded owner, and RD_SHARED from a recorded sharer
       line = fresh_line();
       setup(line, "UM");
       perr_read_from_owner(line);
       release_line(line);
+      line = fresh_line();
+      setup(line, "S");
+      error_case("R10S", 2, OP_RD_SHARED, line);
+      release_line(line);
     endtask
 
     task perr_read_from_owner(lhn_laddr_t line);
-      lhn_req_t req;
-      lhn_rn_op o;
-      int       prior;
-      prior      = hits("R10");
+      error_case("R10", 1, OP_RD_SHARED, line);
+    endtask
+
+    // A request that the outcome tables answer with ERROR, leaving the SF unchanged
+    task error_case(string row, int port, lhn_opcode_e op, lhn_laddr_t line);
+      lhn_req_t    req;
+      lhn_rn_op    o;
+      lhn_cstate_e held;
+      int          prior;
+      prior      = hits(row);
+      held       = env.rn[port].state_of(line);
       req        = '0;
       req.addr   = lhn_addr_of(line);
-      req.opcode = OP_RD_SHARED;
+      req.opcode = op;
       req.txn_id = 6'd63;
-      o = env.rn[1].issue_raw(req, 1'b1);
+      o = env.rn[port].issue_raw(req, 1'b1);
       env.wait_op(o);
-      check(o.got_error, "RD_SHARED from the owner was not answered RSPO_ERROR");
-      expect_row("R10", prior);
+      check(o.got_error, $sformatf("%0s from port %0d was not answered RSPO_ERROR", op.name(), port));
+      check(env.rn[port].state_of(line) == held, $sformatf("%0s answered ERROR changed the line at port %0d",
+                                                            op.name(), port));
+      expect_row(row, prior);
     endtask
 
     task dt_upgrades();
@@ -478,7 +529,7 @@ package lhn_top_test_pkg;
       release_line(line);
       line = fresh_line();
       setup(line, "UE");
-      case_row("U4", 1, OP_UPGRADE, line);
+      error_case("U4", 1, OP_UPGRADE, line);
       release_line(line);
       line = fresh_line();
       setup(line, "S");
@@ -500,6 +551,25 @@ package lhn_top_test_pkg;
       end
     endtask
 
+    // As fill_slc_set, with the reads and the writebacks of all sixteen lines in flight together
+    task fill_slc_set_parallel(lhn_laddr_t line, int round);
+      lhn_laddr_t others[SLC_WAYS];
+      lhn_rn_op   ops[$];
+      foreach (others[k]) begin
+        lhn_laddr_t other;
+        other = line;
+        other[LINE_ADDR_WIDTH-1:SLC_SET_WIDTH] = line[LINE_ADDR_WIDTH-1:SLC_SET_WIDTH] +
+                                                 (LINE_ADDR_WIDTH - SLC_SET_WIDTH)'((k + 1 + round * SLC_WAYS) * 64);
+        others[k] = lhn_make_line(lhn_slice_of_line(line), other[13:0], other[41:14]);
+      end
+      foreach (others[k]) ops.push_back(env.rn[k].issue(OP_RD_UNIQUE, others[k]));
+      foreach (ops[k]) if (ops[k] != null) env.wait_op(ops[k]);
+      ops.delete();
+      foreach (others[k]) store(k, others[k]);
+      foreach (others[k]) ops.push_back(env.rn[k].issue(OP_WB_DIRTY, others[k]));
+      foreach (ops[k]) if (ops[k] != null) env.wait_op(ops[k]);
+    endtask
+
     task dt_evictions();
       lhn_laddr_t line;
       lhn_rn_op   a;
@@ -516,7 +586,8 @@ package lhn_top_test_pkg;
         release_line(line);
         line = fresh_line();
         setup(line, "O");
-        case_row("E1", 1, OP_EVICT, line);
+        error_case("E1E", 1, OP_EVICT, line);
+        error_case("E1E", 1, OP_WB_CLEAN, line);
         release_line(line);
         line = fresh_line();
         if (full != 0) fill_slc_set(line);
@@ -532,14 +603,14 @@ package lhn_top_test_pkg;
       case_row("E4", 1, OP_EVICT, line);
       line = fresh_line();
       setup(line, "S");
-      case_row("E5", 2, OP_EVICT, line);
+      case_row("E6", 2, OP_EVICT, line);
       release_line(line);
       line = fresh_line();
       setup(line, "O");
-      case_row("E5", 2, OP_WB_CLEAN, line);
+      case_row("E6", 2, OP_WB_CLEAN, line);
       release_line(line);
 
-      // E6: the eviction is overtaken by an INV of a request accepted in the same cycle at a lower port
+      // E5: the eviction is overtaken by an INV of a request accepted in the same cycle at a lower port
       line = fresh_line();
       do_op(5, OP_RD_SHARED, line);
       do_op(6, OP_RD_SHARED, line);
@@ -547,7 +618,7 @@ package lhn_top_test_pkg;
       b = env.rn[5].issue(OP_EVICT, line);
       env.wait_op(a);
       env.wait_op(b);
-      check(hits("E6") > 0, "row E6 was not reached");
+      check(hits("E5") > 0, "row E5 was not reached");
       release_line(line);
     endtask
 
@@ -872,6 +943,8 @@ package lhn_top_test_pkg;
       end
     endtask
 
+    // The set's dirty lines are written back together, so that several
+    // victim writes are outstanding at once and their B responses can reorder
     task dr9_wb_reorder();
       lhn_laddr_t line;
       line = fresh_line();
@@ -879,7 +952,7 @@ package lhn_top_test_pkg;
         do_op(1, OP_RD_UNIQUE, line);
         store(1, line);
         do_op(1, OP_WB_DIRTY, line);
-        fill_slc_set(line);
+        fill_slc_set_parallel(line, round);
       end
       check(env.mem[slice_of_l(line)].b_reorders > 0, "the memory model never completed writes out of order");
     endtask
@@ -1178,6 +1251,15 @@ package lhn_top_test_pkg;
       do_op(6, OP_RD_SHARED, line);
     endtask
 
+    // Checks the protocol capture of a dropped message, then clears it
+    task expect_cause(int cause);
+      bit [31:0] info;
+      bit        err;
+      read_counter(capture(int'(ERR_PROTOCOL), REG_CAPTURE_INFO), info);
+      check(info[31] && int'(info[7:0]) == cause, $sformatf("cause %02h: capture info %08h", cause, info));
+      env.apb_write(REG_ERR_STATUS, 32'(1) << ERR_PROTOCOL, err);
+    endtask
+
     task perr_message();
       bit [31:0] before_count;
       bit [31:0] after_count;
@@ -1196,7 +1278,7 @@ package lhn_top_test_pkg;
       env.wait_cycles(50);
       read_counter(proto_count(3), after_count);
       check(after_count == before_count + 1, "DAT_UNEXPECTED not counted");
-      env.apb_write(REG_ERR_STATUS, 32'(1) << ERR_PROTOCOL, err);
+      expect_cause('h07);
 
       rsp        = '0;
       rsp.opcode = RSPI_COMP_ACK;
@@ -1206,6 +1288,7 @@ package lhn_top_test_pkg;
       env.wait_cycles(50);
       read_counter(proto_count(3), after_count);
       check(after_count == before_count + 2, "ACK_UNEXPECTED not counted");
+      expect_cause('h08);
 
       rsp        = '0;
       rsp.opcode = RSPI_SNP_RESP;
@@ -1215,6 +1298,7 @@ package lhn_top_test_pkg;
       env.wait_cycles(50);
       read_counter(proto_count(3), after_count);
       check(after_count == before_count + 3, "SNP_RESP_UNEXP not counted");
+      expect_cause('h0B);
 
       // The dropped messages changed no line and returned their credits
       random_run();
@@ -1225,6 +1309,8 @@ package lhn_top_test_pkg;
       lhn_rn_op   o;
       bit [31:0]  before_count;
       bit [31:0]  after_count;
+      bit [31:0]  reader_before;
+      bit [31:0]  reader_after;
       line = fresh_line();
       setup(line, "UM");
       read_counter(proto_count(1), before_count);
@@ -1233,6 +1319,7 @@ package lhn_top_test_pkg;
       check(after_count == before_count + 1, "READ_FROM_OWNER not counted");
 
       // A forward answered without data
+      read_counter(proto_count(4), reader_before);
       env.rn[1].snoop_no_data = 1'b1;
       o = env.rn[4].issue(OP_RD_SHARED, line);
       o.expect_error = 1'b1;
@@ -1240,7 +1327,10 @@ package lhn_top_test_pkg;
       check(o.got_error, "forward without data was not answered RSPO_ERROR");
       env.rn[1].snoop_no_data = 1'b0;
       read_counter(proto_count(1), after_count);
-      check(after_count == before_count + 2, "FWD_NO_DATA not counted on the snooped port");
+      read_counter(proto_count(4), reader_after);
+      check(after_count == before_count + 2 && reader_after == reader_before,
+            $sformatf("FWD_NO_DATA not counted on the snooped port: port 1 %0d -> %0d, port 4 %0d -> %0d",
+                      before_count, after_count, reader_before, reader_after));
     endtask
 
     task perr_io_burst();
@@ -1467,7 +1557,8 @@ package lhn_top_test_pkg;
         while (!a.done) env.wait_cycles(1);
         check(a.setup_cycle == env.release_cycle + 1, $sformatf("APB setup at %0d, reset ended at %0d",
                                                                 a.setup_cycle, env.release_cycle));
-        check(a.rdata == LHN_ID_VALUE && !a.slverr, "first APB access after reset failed");
+        check(a.rdata == LHN_ID_VALUE && !a.slverr, $sformatf("first APB access after reset read %08h, pslverr %0b",
+                                                             a.rdata, a.slverr));
         first_ready = -1;
         for (int i = 0; i < 700 && first_ready < 0; i++) begin
           if (env.io.vif.aw_ready === 1'b1 || env.io.vif.ar_ready === 1'b1) first_ready = lhn_clock::now;

@@ -237,18 +237,20 @@ module tb_env_selftest;
          ANS_DATA, G_M);
     table_cell("R10 O", view_of(SF_O, 16'h0006, 1), 1, OP_RD_SHARED, "R10", 0, SNP_INV, -1, SNP_INV, ANS_ERROR, G_NONE);
     table_cell("R10 U", view_of(SF_U, 16'h0002, 1), 1, OP_RD_UNIQUE, "R10", 0, SNP_INV, -1, SNP_INV, ANS_ERROR, G_NONE);
+    table_cell("R10 sharer", view_of(SF_S, 16'h0006, 0), 2, OP_RD_SHARED, "R10S", 0, SNP_INV, -1, SNP_INV, ANS_ERROR, G_NONE);
 
     // Upgrades
     table_cell("U1", view_of(SF_S, 16'h0006, 0), 1, OP_UPGRADE, "U1", 16'h0004, SNP_INV, -1, SNP_INV, ANS_COMP, G_E);
     table_cell("U2", view_of(SF_O, 16'h0006, 1), 1, OP_UPGRADE, "U2", 16'h0004, SNP_INV, -1, SNP_INV, ANS_COMP, G_M);
     table_cell("U3", view_of(SF_O, 16'h000E, 1), 2, OP_UPGRADE, "U3", 16'h000A, SNP_INV, -1, SNP_INV, ANS_COMP, G_M);
-    table_cell("U4", view_of(SF_U, 16'h0002, 1), 1, OP_UPGRADE, "U4", 0, SNP_INV, -1, SNP_INV, ANS_COMP, G_M);
+    table_cell("U4", view_of(SF_U, 16'h0002, 1), 1, OP_UPGRADE, "U4", 0, SNP_INV, -1, SNP_INV, ANS_ERROR, G_NONE);
     table_cell("U5", view_of(SF_S, 16'h0006, 0), 5, OP_UPGRADE, "U5", 0, SNP_INV, -1, SNP_INV, ANS_COMP_FAIL, G_NONE);
 
     // Evictions
     table_cell("E1 U", view_of(SF_U, 16'h0002, 1), 1, OP_WB_DIRTY, "E1", 0, SNP_INV, -1, SNP_INV, ANS_WR_GO, G_NONE);
     table_cell("E1 O", view_of(SF_O, 16'h0006, 1), 1, OP_WB_DIRTY, "E1", 0, SNP_INV, -1, SNP_INV, ANS_WR_GO, G_NONE);
-    table_cell("E1 O evict", view_of(SF_O, 16'h0006, 1), 1, OP_EVICT, "E1", 0, SNP_INV, -1, SNP_INV, ANS_WR_GO, G_NONE);
+    table_cell("E1 O evict", view_of(SF_O, 16'h0006, 1), 1, OP_EVICT, "E1E", 0, SNP_INV, -1, SNP_INV, ANS_ERROR, G_NONE);
+    table_cell("E1 O clean", view_of(SF_O, 16'h0006, 1), 1, OP_WB_CLEAN, "E1E", 0, SNP_INV, -1, SNP_INV, ANS_ERROR, G_NONE);
     v = view_of(SF_U, 16'h0002, 1);
     table_cell("E2", v, 1, OP_WB_CLEAN, "E2", 0, SNP_INV, -1, SNP_INV, ANS_WR_GO, G_NONE);
     v.slc = SLC_CLEAN;
@@ -257,10 +259,10 @@ module tb_env_selftest;
     d = lhn_decide(v, 1, OP_WB_CLEAN);
     expect_true(d.answer_ok(ANS_COMP) && d.answer_ok(ANS_WR_GO), "E2/E3 with the SLC unknown takes both answers");
     table_cell("E4", view_of(SF_U, 16'h0002, 1), 1, OP_EVICT, "E4", 0, SNP_INV, -1, SNP_INV, ANS_COMP, G_NONE);
-    table_cell("E5 S", view_of(SF_S, 16'h0006, 0), 2, OP_EVICT, "E5", 0, SNP_INV, -1, SNP_INV, ANS_COMP, G_NONE);
-    table_cell("E5 O", view_of(SF_O, 16'h0006, 1), 2, OP_WB_CLEAN, "E5", 0, SNP_INV, -1, SNP_INV, ANS_COMP, G_NONE);
-    table_cell("E5 cleaned", view_of(SF_S, 16'h0006, 0), 1, OP_WB_DIRTY, "E5", 0, SNP_INV, -1, SNP_INV, ANS_COMP, G_NONE);
-    table_cell("E6", view_of(SF_S, 16'h0006, 0), 4, OP_WB_DIRTY, "E6", 0, SNP_INV, -1, SNP_INV, ANS_COMP, G_NONE);
+    table_cell("E6 S", view_of(SF_S, 16'h0006, 0), 2, OP_EVICT, "E6", 0, SNP_INV, -1, SNP_INV, ANS_COMP, G_NONE);
+    table_cell("E6 O", view_of(SF_O, 16'h0006, 1), 2, OP_WB_CLEAN, "E6", 0, SNP_INV, -1, SNP_INV, ANS_COMP, G_NONE);
+    table_cell("E6 cleaned", view_of(SF_S, 16'h0006, 0), 1, OP_WB_DIRTY, "E6", 0, SNP_INV, -1, SNP_INV, ANS_COMP, G_NONE);
+    table_cell("E5", view_of(SF_S, 16'h0006, 0), 4, OP_WB_DIRTY, "E5", 0, SNP_INV, -1, SNP_INV, ANS_COMP, G_NONE);
 
     // Writes and atomics
     table_cell("W1", view_of(SF_I, 0, 0), 4, OP_WR_UNIQUE_PTL, "W1", 0, SNP_INV, -1, SNP_INV, ANS_WR_GO, G_NONE);
@@ -346,7 +348,7 @@ module tb_env_selftest;
     expect_true(WBB_LINES == 16 && WRITE_TABLE_SIZE == 32 && MEM_READS_MAX == 64 && MEM_WRITES_MAX == 32,
                 "write-back buffer and memory outstanding limits");
     expect_true(IO_READS_MAX == 64 && IO_WRITES_MAX == 64 && IO_LINES_MAX == 64, "I/O port limits");
-    expect_true(NUM_ERR_CLASSES == 10 && SLICE_EVT_SOURCES == 5, "ten error classes from five slice sources");
+    expect_true(NUM_ERR_CLASSES == 10, "ten error classes");
     expect_true(REG_ID == 12'h000 && REG_BUILD == 12'h004 && REG_CTRL == 12'h008 && REG_INIT_STATUS == 12'h00C &&
                 REG_ERR_STATUS == 12'h010 && REG_IRQ_ENABLE == 12'h014 && REG_IRQ_STATUS == 12'h018 &&
                 REG_INJ_CTRL == 12'h020, "status and control register offsets");

@@ -99,7 +99,10 @@ module tb_top;
     initial lhn_vifs::mem[s] = mem_if[s];
   end
 
+  // Reset starts with a falling edge at 1 ns, so that the asynchronous reset
+  // acts before the first clock edge even where flops start from random values
   initial begin
+    ctl.rst_n     = 1'b1;
     lhn_vifs::ctl = ctl;
     lhn_vifs::io  = io_if;
     lhn_vifs::apb = apb_if;
