@@ -20,8 +20,10 @@ sim2_name=${LHN_SIM2_NAME:-}
 sim2_run=${LHN_SIM2_RUN:-}
 build_root=build/sim
 
+# The generated C++ is compiled without optimization: the top-level build takes
+# tens of minutes otherwise, and the tests are short
 verilator_flags=(--binary --timing --assert -Wall --x-assign unique --x-initial unique
-  -j 2 rtl/lint/lhn.vlt ${LHN_VERILATOR_EXTRA:-})
+  -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" rtl/lint/lhn.vlt ${LHN_VERILATOR_EXTRA:-})
 
 fail_pattern='%Error|(^|[^[:alnum:]_])(Error|ERROR|FATAL|Fatal)([^[:alnum:]_]|$)|[Aa]ssertion fail'
 
