@@ -19,7 +19,7 @@ through it step by step, recomputed its budgets, and reported only faults
 that they could show with a failing case. Each finding, its severity, the
 fix made in the architecture and the test or run that covers it are given in
 the following table. The tests named are in the test plan (Lisburn-HN
-Verification Plan), and none of them exists yet.
+Verification Plan) and in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -38,8 +38,9 @@ Verification Plan), and none of them exists yet.
      - Only RD_SHARED and RD_UNIQUE from the recorded owner are errors.
        UPGRADE from O invalidates the other sharers and is answered COMP(M)
        (interface rows U2 and U3).
-     - No test yet (planned: dr1_upgrade_from_owner, and the same case in
-       the message-level model)
+     - dr1_upgrade_from_owner (top level): passes in the second
+       simulator, known in Verilator (known issue 14). Unit: pipe_table
+       covers row U2.
    * - DR-2
      - Resends were chained in resend order. A and B were retried in that
        order, B resent first and was chained ahead of A. A new request that
@@ -48,7 +49,8 @@ Verification Plan), and none of them exists yet.
      - major
      - Unfilled reservations count as waiting retries, so new requests are
        retried. Resends are linked in grant order.
-     - No test yet (planned: dr2_fair_background)
+     - tracker_retry (unit): passes. dr2_fair_background (top level):
+       known issue.
    * - DR-3
      - The fabric's round-robin REQ arbiter reordered requests accepted one
        cycle apart at different ports, so requests to one line did not
@@ -56,7 +58,8 @@ Verification Plan), and none of them exists yet.
      - major
      - Requests are stamped at port acceptance, each port keeps one REQ
        queue per slice, and each slice allocates oldest stamp first.
-     - No test yet (planned: fair_one_line)
+     - fabric_order (unit): passes. fair_one_line (top level): in order
+       with no retry in the second simulator.
    * - DR-4
      - An SLC victim way was claimed at lookup but its line stayed hittable
        until the fill. A WB_DIRTY of the victim line hit the claimed way,
@@ -64,7 +67,8 @@ Verification Plan), and none of them exists yet.
      - critical
      - The pass that chooses a victim invalidates its tag, reserves the way
        and registers a dirty victim in the write-back buffer at once.
-     - No test yet (planned: dr4_wb_victim_same_set and rand_same_set)
+     - pipe_slc_victim (unit): passes. dr4_wb_victim_same_set (top
+       level): known issue 1.
    * - DR-5
      - A back-invalidation could wait on the lookups it served. Its victim
        line had queued entries that later needed an SF way, and its dirty
@@ -73,7 +77,7 @@ Verification Plan), and none of them exists yet.
      - A victim is chosen only if no live entry is on its line, and
        back-invalidation data goes to memory when the SLC set has no
        unlocked way.
-     - No test yet (planned: dr5_binv_full_sets, watchdog on)
+     - dr5_binv_full_sets (top level): known issue 1.
    * - DR-6
      - Maintenance and back-invalidation shared four internal entries. A
        flush took all four, its entries waited behind reads that needed a
@@ -81,7 +85,8 @@ Verification Plan), and none of them exists yet.
      - major
      - Separate pools of 4 back-invalidation, 2 maintenance and 50 general
        entries.
-     - No test yet (planned: dr6_flush_full_sf, watchdog on)
+     - dr6_flush_full_sf (top level): known issue 5, the walk engine is
+       not built.
    * - DR-7
      - The maintenance walk read all SF sets and then all SLC sets. A dirty
        line that moved from the SLC to a core between the two walks was
@@ -89,7 +94,8 @@ Verification Plan), and none of them exists yet.
      - major
      - The walk reads SLC set t and SF sets t and t + 1,024 under one hold
        and includes lines held by live entries.
-     - No test yet (planned: dr7_clean_migratory)
+     - dr7_clean_migratory (top level): known issue 5, the walk engine
+       is not built.
    * - DR-8
      - A memory read error on the base data of a partial write left dirty,
        well-encoded wrong data in the SLC and an OKAY response.
@@ -97,14 +103,17 @@ Verification Plan), and none of them exists yet.
      - Memory errors poison the line buffer, a merge clears poison only on
        words written whole, and the write or atomic is answered ERROR (SLVERR
        at the I/O port).
-     - No test yet (planned: dr8_mem_err_write)
+     - mem_random (unit, read errors poison the line): passes.
+       dr8_mem_err_write (top level): passes in the second simulator,
+       known in Verilator.
    * - DR-9
      - Two writebacks of one line could reach memory out of order, because
        they used different AXI IDs and only reads were checked against the
        write table.
      - major
      - A write of a line still in the write table waits for its B response.
-     - No test yet (planned: dr9_wb_reorder)
+     - mem_random (unit, out-of-order B on repeated writes): passes.
+       dr9_wb_reorder (top level): passes.
    * - DR-10
      - An atomic's operand had no storage of its own. It landed in the line
        buffer, and the memory fill either skipped those bytes or overwrote
@@ -112,7 +121,8 @@ Verification Plan), and none of them exists yet.
      - critical
      - A per-entry operand register, and a written-byte mask so that base
        data never overwrites written bytes.
-     - No test yet (planned: dr10_atomic_fill_order)
+     - tracker_buffer (unit, both fill orders): passes.
+       dr10_atomic_fill_order (top level): known issue 4.
    * - DR-11
      - Field widths did not add up. The SF entry counted a separate valid
        bit (54 bits), the SLC tags were sized at 0.75 Mbit, and the masks
@@ -157,8 +167,8 @@ the following table, with the state of the RTL.
      - Interface rows C1 to C3 and I1 to I3. Owner data goes to memory only
        and the SLC copy is invalidated in the same transaction. Without
        owner data a dirty SLC copy is written and marked clean.
-     - No test yet (planned: dt_maint). The maintenance engine is not built
-       yet.
+     - dt_maint (top level): known issue 5, the walk engine is not
+       built.
    * - SR-2
      - A lookup that needed an SF way in a set where every unlocked way's
        line had a live entry replayed for as long as new requests kept those
@@ -167,7 +177,8 @@ the following table, with the state of the RTL.
      - The oldest blocked lookup of the set claims a way, and the
        back-invalidation of that way's line is linked directly behind the
        line's active entry.
-     - No test yet (planned: sr2_sf_claim). The claim is not built yet.
+     - tracker_claim and pipe_sf_victim (unit): pass. sr2_sf_claim (top
+       level): known issue 1.
    * - SR-3
      - A maintenance operation could report done while dirty lines it had
        cleaned still sat in the write-back buffer, so memory read by another
@@ -175,8 +186,8 @@ the following table, with the state of the RTL.
      - major
      - A slice reports done only after its walk and after every write then
        in its write-back buffer or write table has its B response.
-     - No test yet (planned: sr3_maint_drain). The maintenance engine is
-       not built yet.
+     - sr3_maint_drain (top level): known issue 5, the walk engine is
+       not built.
    * - SR-4
      - A read whose memory read failed had no defined outcome. The
        requester could install poisoned data in a valid state while the SF
@@ -186,4 +197,5 @@ the following table, with the state of the RTL.
        keeps no copy and still acknowledges, and the completion pass removes
        it from the SF. Writes and atomics on failed base data are answered
        ERROR.
-     - No test yet (planned: sr4_mem_err_read). Not built yet.
+     - sr4_mem_err_read (top level): passes in the second simulator,
+       known in Verilator (known issue 14).

@@ -57,14 +57,20 @@ The tools that run each step, and their versions, are listed in
 
 ## Results
 
-The targets are the specification's. Their results are given below.
+The targets are the specification's. The figures below were measured by the
+named top-level tests in the second simulator. The tests are in `make test`,
+where lat_slc_hit and fair_one_line still fail in Verilator on a reset fault
+and bw_slc_hit fails outright, so they are listed as known issues
+(doc/known_issues.rst).
 
-| Target                                        | Result             | Make target |
-|-----------------------------------------------|--------------------|-------------|
-| SLC-hit read, first beat within 18 cycles     | not yet measured   | `make test` (lat_slc_hit) |
-| Forward, at most 8 cycles port to port        | not yet measured   | `make test` (lat_forward) |
-| Throughput, at least 80% of 4 x 32 bytes/cycle| not yet measured   | `make test` (bw_slc_hit) |
-| One line, 16 requesters, first-arrival order  | not yet measured   | `make test` (fair_one_line) |
+| Target                                          | Limit        | Measured                | Test (`make test`) |
+|-------------------------------------------------|--------------|-------------------------|--------------------|
+| SLC-hit read, first beat after acceptance       | 18 cycles    | 15 cycles               | lat_slc_hit        |
+| Forward, port to port                           | 8 cycles     | 7 cycles                | lat_forward        |
+| Forward, whole read less the owner's time       | 26 cycles    | 21 cycles               | lat_forward        |
+| Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 0.32, not met           | bw_slc_hit         |
+| 16 RD_UNIQUE to one line, order and retries     | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line |
+| 16 ATOMIC to one line, order and retries        | 0 out of order, 1 retry at most | not measured, atomics not executed | fair_one_line_atomic |
 
 ## Layout
 
