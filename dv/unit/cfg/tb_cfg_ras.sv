@@ -758,6 +758,11 @@ module tb_cfg_ras;
     check_read(AddrErrStatus);
     check_all_registers();
 
+    // Maintenance status in the first cycle after reset
+    @(negedge clk);
+    reset_block();
+    check_read(AddrMaintStatus);
+
     $display("%0d APB accesses", accesses);
     if (errors != 0) begin
       $fatal(1, "%0d checks failed", errors);
