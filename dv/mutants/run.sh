@@ -16,6 +16,39 @@ if [[ ! -f $table ]]; then
   exit 1
 fi
 
+# -----------------------------------------------------------------------------
+# Parallel parts
+# -----------------------------------------------------------------------------
+
+# Each part runs in its own process; the mutant copies never share a folder
+jobs=${LHN_MUTANT_JOBS:-$(( $(nproc) / 2 ))}
+if [[ $jobs -gt 1 ]]; then
+  parts=$work_root/parts
+  rm -rf "$parts"
+  mkdir -p "$parts"
+  for ((part = 0; part < jobs; part++)); do
+    { head -n 1 "$table"; tail -n +2 "$table" | awk -v n="$jobs" -v p="$part" 'NR % n == p'; } \
+      >"$parts/$part.tsv"
+    LHN_MUTANT_TABLE=$parts/$part.tsv LHN_MUTANT_JOBS=1 bash "$0" >"$parts/$part.log" 2>&1 &
+  done
+
+  status=0
+  for ((part = 0; part < jobs; part++)); do
+    wait -n || status=1
+  done
+
+  grep -hvE '^[0-9]+ passed, [0-9]+ failed$' "$parts"/*.log | sort
+  total_killed=$(awk '/^[0-9]+ passed, [0-9]+ failed$/ { sum += $1 } END { print sum + 0 }' "$parts"/*.log)
+  total_other=$(awk '/^[0-9]+ passed, [0-9]+ failed$/ { sum += $3 } END { print sum + 0 }' "$parts"/*.log)
+  total_waivers=$(awk -F '\t' 'NR > 1 && $1 !~ /^#/ && $8 != "" { count++ } END { print count + 0 }' "$table")
+  if [[ $total_waivers -gt $max_waivers ]]; then
+    echo "mutants: $total_waivers waivers, at most $max_waivers allowed"
+    status=1
+  fi
+  echo "$total_killed passed, $total_other failed"
+  exit $status
+fi
+
 killed=0
 other=0
 blocking=0
