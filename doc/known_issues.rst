@@ -26,7 +26,7 @@ Known list
 ==========
 
 The known issues are given in the following table, one line and a reason
-each. Issues 1 to 3 can corrupt data.
+each. Issues 1 and 3 can corrupt data.
 
 .. list-table::
    :header-rows: 1
@@ -43,11 +43,10 @@ each. Issues 1 to 3 can corrupt data.
        then wrong snoops and two M holders of one line. The tracker's issue
        selection does not yet honour every busy report of the pipeline.
    * - 2
-     - The tracker keeps the first fill of the line buffer, so owner data
-       from INV_DATA can lose to an earlier SLC or memory fill (rows W4 and
-       A4)
-     - The specification gives owner data priority over base data. The
-       BUF_OWNER fill mode of the line buffer is not built yet.
+     - A protocol error event from the tracker is dropped when the event
+       holding register of its source is still full
+     - Found by reasoning. Two slice-detected protocol errors in
+       consecutive cycles from one source count once.
    * - 3
      - A single-bit error in a word stored with the poison check pattern can
        decode as a corrected error, and the poison is then lost
