@@ -7,6 +7,9 @@
 -- Configuration
 -- -----------------------------------------------------------------------------
 
+-- The Makefile sets NUM_CORES, IO_PORT, MAINTENANCE, TWO_CLASSES and
+-- GEN_ENTRIES for each run.  TWO_CLASSES lets a requester have a general
+-- and an eviction request outstanding on different lines.
 const
   NUM_CORES   : 3;
   NUM_LINES   : 2;
@@ -37,7 +40,7 @@ type
                  WR_UNIQUE_PTL, WR_UNIQUE_FULL, READ_ONCE,
                  CLEAN, CLEAN_INV, BACK_INV,
                  FWD_SHARED, FWD_UNIQUE, INV, INV_DATA, ONCE,
-                 COMP, COMP_FAIL, WR_GO, RETRY };
+                 COMP, WR_GO };
 
   Class : enum { GEN, EVC };
   Pool  : enum { POOL_GEN, POOL_EVC, POOL_BI, POOL_MNT };
@@ -77,7 +80,6 @@ type
 
   RspMsg : record
     op : Op;
-    st : State;
   end;
 
   DatMsg : record

@@ -7,6 +7,8 @@
 -- Configuration
 -- -----------------------------------------------------------------------------
 
+-- The Makefile sets SF_WAYS and SLC_WAYS for each run.  Entries 0 and 1
+-- are general, entry 2 is the back-invalidation entry.
 const
   NUM_LINES   : 3;
   SF_WAYS     : 2;
@@ -14,11 +16,6 @@ const
   NUM_GEN     : 2;
   NUM_ENTRIES : 3;
   BI_ENTRY    : 2;
-
-  -- Older passes on the set block a new pass until they write (the fix);
-  -- false keeps the rule as first written, which blocks only on passes
-  -- that have not yet recorded their way.
-  RAW_STALL   : true;
 
 -- -----------------------------------------------------------------------------
 -- Types
@@ -67,7 +64,6 @@ type
     rd_slc   : boolean;
     wr_sf    : boolean;
     wr_slc   : boolean;
-    records  : boolean;
     sf_snap  : array [SfWay] of SfTag;
     slc_snap : array [SlcWay] of SlcTag;
     sf_way   : SfWay;
@@ -274,13 +270,12 @@ end;
 -- Issue: completion passes first, then lookups, oldest first
 -- -----------------------------------------------------------------------------
 
--- Passes in R, C or D that have not recorded their way (architecture rule),
--- or with RAW_STALL any pass in R, C or D, whose write is still to come.
+-- A pass waits while an older pass on its set is in R, C or D.  Waiting
+-- only for passes that have not recorded their way is not enough, because a
+-- completion pass writes the set after a younger pass has read it.
 function SetHazard() : boolean;
 begin
-  return exists s : Stage do
-           s != ST_W & pipe[s].valid & (pipe[s].records | RAW_STALL)
-         endexists;
+  return exists s : Stage do s != ST_W & pipe[s].valid endexists;
 end;
 
 -- The pass in D writes next cycle, when a pass issued now reads its bank
@@ -304,7 +299,6 @@ begin
     p.rd_slc := true;
     p.wr_sf := true;
     p.wr_slc := true;
-    p.records := true;
   else
     -- a completion pass reads the SLC set only to choose a way for data
     -- that has none recorded
@@ -312,7 +306,6 @@ begin
     p.rd_slc := ent[e].kind = BI & ent[e].dirty & isundefined(ent[e].slc_way);
     p.wr_sf := ent[e].kind = BI;
     p.wr_slc := ent[e].kind = WB | ent[e].dirty;
-    p.records := p.rd_slc;
   endif;
 end;
 
