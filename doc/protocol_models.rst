@@ -776,9 +776,9 @@ answered without data are errors.
 
 The results below were measured by ``make -C model`` with two verifier
 threads per run.  The machine was shared with other jobs (load average
-falling from 9 to 3 on 8 cores during the runs), so the times are
-wall-clock times under that load.  The whole target took 12 minutes,
-compilation of the verifiers included.
+between 2 and 5 on 8 cores during the runs), so the times are wall-clock
+times under that load.  The whole target took 11.5 minutes, compilation of
+the verifiers included.
 
 .. list-table::
    :header-rows: 1
@@ -790,23 +790,23 @@ compilation of the verifiers included.
      - Result
    * - lhn_msg_cores
      - 1,539,074
-     - 158
+     - 151
      - passed
    * - lhn_msg_classes
      - 1,714,600
-     - 110
+     - 106
      - passed
    * - lhn_msg_io
      - 1,216,134
-     - 91
+     - 86
      - passed
    * - lhn_msg_maint
      - 324,366
-     - 24
+     - 26
      - passed
    * - lhn_pipe_ways2
      - 1,362,062
-     - 125
+     - 126
      - passed
    * - lhn_pipe_ways1
      - 86,358
