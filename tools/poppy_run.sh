@@ -4,11 +4,26 @@
 # Compile and run one test in the second simulator
 # -----------------------------------------------------------------------------
 
-set -euo pipefail
+set -uo pipefail
 
 top=$1
 file_list=$2
 seed=$3
 shift 3
 
-exec poppy sim --timescale 1ns/1ps -f "$file_list" --top "$top" --seed "$seed" "$@"
+# One thread each, because the test runner fills every core with tests. The
+# cache keeps the compiled bench, so that only the first test of a bench
+# compiles it.
+cache=()
+[[ -n ${LHN_SIM2_CACHE:-} ]] && cache=(--cache "$LHN_SIM2_CACHE")
+status=$(mktemp)
+trap 'rm -f "$status"' EXIT
+
+poppy sim --timescale 1ns/1ps -f "$file_list" --top "$top" --seed "$seed" --threads 1 \
+  --build-threads 1 "${cache[@]}" --status "$status" "$@"
+code=$?
+
+# Exit 3 tells the runner that the sources did not build
+read -r outcome _ <"$status" || outcome=
+[[ $outcome == refused ]] && exit 3
+exit $code
