@@ -77,7 +77,7 @@ elab:
 	exit $$status
 
 mutants:
-	dv/mutants/run.sh
+	LHN_SIM2_NAME="$(SIM2_NAME)" LHN_SIM2_RUN="$(SIM2_RUN)" dv/mutants/run.sh
 
 # -----------------------------------------------------------------------------
 # Outside CI
