@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # -----------------------------------------------------------------------------
 # run_tests.sh
-# Compile and run test lists in each simulator
+# Build and run the test lists in each simulator
 # -----------------------------------------------------------------------------
 
 set -uo pipefail
@@ -10,22 +10,114 @@ set -uo pipefail
 # Settings
 # -----------------------------------------------------------------------------
 
-# Wall-clock limits in seconds, for one compile and for one run
-compile_limit=900
-run_limit=600
+# Wall-clock limits in seconds, for one build and for one run
+compile_limit=${LHN_COMPILE_LIMIT:-1200}
+run_limit=${LHN_RUN_LIMIT:-900}
 
 sims=${LHN_SIMS:-verilator}
 selected=${LHN_TESTS:-}
+jobs=${LHN_JOBS:-$(nproc)}
 sim2_name=${LHN_SIM2_NAME:-}
-sim2_run=${LHN_SIM2_RUN:-}
-build_root=build/sim
+sim2_run=${LHN_SIM2_RUN:+$(realpath "$LHN_SIM2_RUN")}
+build_root=$PWD/build/sim
+export LHN_SIM2_CACHE=$build_root/$sim2_name/cache
 
-# The generated C++ is compiled without optimization: the top-level build takes
-# tens of minutes otherwise, and the tests are short
+# gcc 12 destroys the temporaries of a conditional expression twice when they
+# are arguments of a call that suspends, which aborts the class testbenches
+# with "free(): invalid pointer", so the generated C++ is built with gcc 14.
+# Loops of more than 32 iterations stay loops, which cuts the C++ of the
+# top-level bench by a third. The code run every cycle is built with -O1,
+# which takes about twice as long to compile as -O0 and runs several times
+# faster, and the code run once at the start is built with -O0.
 verilator_flags=(--binary --timing --assert -Wall --x-assign unique --x-initial unique
-  -j 2 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" rtl/lint/lhn.vlt ${LHN_VERILATOR_EXTRA:-})
+  --unroll-count 32 -j 2 -MAKEFLAGS "CXX=g++-14 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+  rtl/lint/lhn.vlt ${LHN_VERILATOR_EXTRA:-})
 
 fail_pattern='%Error|(^|[^[:alnum:]_])(Error|ERROR|FATAL|Fatal)([^[:alnum:]_]|$)|[Aa]ssertion fail'
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+
+# Builds a Verilator bench once, under a lock, for every test that shares it.
+# Sets build_dir, or build_error to the log of a failed build.
+verilator_build() {
+  local top=$1 file_list=$2 lock
+  build_dir=$build_root/verilator/$top.$(basename "$file_list" .f)
+  build_error=
+  mkdir -p "$build_dir"
+  exec {lock}>"$build_dir.lock"
+  flock "$lock"
+  if [[ ! -f $build_dir/built && ! -f $build_dir/failed ]]; then
+    if timeout "$compile_limit" verilator "${verilator_flags[@]}" -f "$file_list" \
+      --top-module "$top" -Mdir "$build_dir" -o "V$top" >"$build_dir/compile.log" 2>&1 </dev/null; then
+      touch "$build_dir/built"
+    else
+      touch "$build_dir/failed"
+    fi
+  fi
+  flock -u "$lock"
+  exec {lock}>&-
+  [[ -f $build_dir/failed ]] && build_error=$build_dir/compile.log
+}
+
+# -----------------------------------------------------------------------------
+# One test in one simulator
+# -----------------------------------------------------------------------------
+
+# Arguments: result file, name, simulator, top, file list, seed, plusargs
+run_job() {
+  local result=$1 name=$2 sim=$3 top=$4 file_list=$5 seed=$6 start=$SECONDS log code verdict cpu
+  local -a command
+  shift 6
+  log=$build_root/$sim/$name.log
+  mkdir -p "$build_root/$sim"
+
+  if [[ $sim == verilator ]]; then
+    verilator_build "$top" "$file_list"
+    if [[ -n $build_error ]]; then
+      echo "BUILD-ERROR see $build_error" >"$result"
+      return
+    fi
+    command=("$build_dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@")
+  else
+    command=("$sim2_run" "$top" "$file_list" "$seed" "$@")
+  fi
+
+  # The CPU time is reported beside the wall-clock time, as tests share the cores
+  TIMEFORMAT='%U %S'
+  { time timeout "$run_limit" "${command[@]}" >"$log" 2>&1 </dev/null; } 2>"$log.time"
+  code=$?
+  cpu=$(awk '{ printf "%.0f", $1 + $2 }' "$log.time")
+
+  # The wrapper of the second simulator exits with 3 when the sources do not build
+  if [[ $code == 124 ]]; then
+    verdict=TIMEOUT
+  elif [[ $sim != verilator && $code == 3 ]]; then
+    verdict=BUILD-ERROR
+  elif [[ $code != 0 ]] || ! grep -q '^TEST PASSED' "$log" || grep -Eq "$fail_pattern" "$log"; then
+    verdict=FAIL
+  else
+    verdict=PASS
+  fi
+  echo "$verdict $((SECONDS - start)) s, $cpu s CPU, $log" >"$result"
+}
+
+case ${1:-} in
+  --build)
+    verilator_build "$2" "$3"
+    exit 0
+    ;;
+  --job)
+    shift
+    run_job "$@"
+    exit 0
+    ;;
+esac
+
+# -----------------------------------------------------------------------------
+# Job list
+# -----------------------------------------------------------------------------
 
 if [[ $# -gt 0 ]]; then
   test_lists=("$@")
@@ -33,98 +125,18 @@ else
   mapfile -t test_lists < <(find dv -name tests.txt | sort)
 fi
 
-declare -A verilator_build
-passed=0
-failed=0
-known_passed=0
-known_failed=0
-ran=0
+results=$build_root/results
+rm -rf "$results"
+mkdir -p "$results"
+rm -f "$build_root"/verilator/*/built "$build_root"/verilator/*/failed
 
-# -----------------------------------------------------------------------------
-# Steps
-# -----------------------------------------------------------------------------
-
-report() {
-  local status=$1 name=$2 sim=$3 known=$4 detail=$5
-  printf '%-12s %-28s %-10s %s\n' "$status" "$name" "$sim" "$detail"
-  ran=$((ran + 1))
-  if [[ $known == 1 ]]; then
-    if [[ $status == PASS ]]; then known_passed=$((known_passed + 1)); else known_failed=$((known_failed + 1)); fi
-  else
-    if [[ $status == PASS ]]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
-  fi
-}
-
-# Sets verdict to PASS, FAIL or TIMEOUT from an exit code and a log
-judge() {
-  local code=$1 log=$2
-  if [[ $code == 124 ]]; then
-    verdict=TIMEOUT
-  elif [[ $code != 0 ]] || ! grep -q '^TEST PASSED' "$log" || grep -Eq "$fail_pattern" "$log"; then
-    verdict=FAIL
-  else
-    verdict=PASS
-  fi
-}
-
-# One Verilator build per file list and top, shared by tests that differ in plusargs
-verilator_compile() {
-  local name=$1 top=$2 file_list=$3 key="$2 $3" dir
-  if [[ -z ${verilator_build[$key]:-} ]]; then
-    dir=$build_root/verilator/$name
-    mkdir -p "$dir"
-    if timeout "$compile_limit" verilator "${verilator_flags[@]}" -f "$file_list" \
-      --top-module "$top" -Mdir "$dir" -o "V$top" >"$dir/compile.log" 2>&1 </dev/null; then
-      verilator_build[$key]=$dir
-    else
-      verilator_build[$key]=error:$dir
-    fi
-  fi
-  build_dir=${verilator_build[$key]}
-}
-
-run_verilator() {
-  local name=$1 top=$2 file_list=$3 seed=$4 known=$5 start log code
-  shift 5
-  start=$SECONDS
-  verilator_compile "$name" "$top" "$file_list"
-  if [[ $build_dir == error:* ]]; then
-    report BUILD-ERROR "$name" verilator "$known" "see ${build_dir#error:}/compile.log"
-    return
-  fi
-  log=$build_root/verilator/$name.log
-  timeout "$run_limit" "$build_dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    "$@" >"$log" 2>&1 </dev/null
-  code=$?
-  judge "$code" "$log"
-  report "$verdict" "$name" verilator "$known" "$((SECONDS - start)) s, $log"
-}
-
-run_sim2() {
-  local name=$1 top=$2 file_list=$3 seed=$4 known=$5 start dir log code
-  shift 5
-  start=$SECONDS
-  if [[ -z $sim2_run ]]; then
-    report FAIL "$name" "${sim2_name:-sim2}" "$known" "no second simulator command set"
-    return
-  fi
-  dir=$build_root/$sim2_name
-  mkdir -p "$dir"
-  log=$dir/$name.log
-  timeout "$run_limit" "$sim2_run" "$top" "$file_list" "$seed" "$@" >"$log" 2>&1 </dev/null
-  code=$?
-  judge "$code" "$log"
-  report "$verdict" "$name" "$sim2_name" "$known" "$((SECONDS - start)) s, $log"
-}
-
-# -----------------------------------------------------------------------------
-# Test lists
-# -----------------------------------------------------------------------------
-
+# Each row is index, known flag, name, simulator, then the job's arguments
+rows=()
+index=0
 for test_list in "${test_lists[@]}"; do
   if [[ ! -f $test_list ]]; then
-    echo "missing test list $test_list"
-    failed=$((failed + 1))
+    rows+=("$index 0 $test_list - missing test list")
+    index=$((index + 1))
     continue
   fi
 
@@ -159,31 +171,93 @@ for test_list in "${test_lists[@]}"; do
     done
 
     for sim in $line_sims; do
+      problem=
       if [[ -z $top || -z $file_list ]]; then
-        report FAIL "${name:-?}" "$sim" "$known" "bad line in $test_list"
+        problem="bad line in $test_list"
       elif [[ ! -f $file_list ]]; then
-        report FAIL "$name" "$sim" "$known" "missing file list $file_list"
+        problem="missing file list $file_list"
       elif [[ ! $seed =~ ^[0-9]+$ ]]; then
-        report FAIL "$name" "$sim" "$known" "no +seed=N in $test_list"
-      elif [[ $sim == verilator ]]; then
-        run_verilator "$name" "$top" "$file_list" "$seed" "$known" "${plusargs[@]}"
-      elif [[ $sim == "$sim2_name" ]]; then
-        run_sim2 "$name" "$top" "$file_list" "$seed" "$known" "${plusargs[@]}"
-      else
-        report FAIL "$name" "$sim" "$known" "unknown simulator"
+        problem="no +seed=N in $test_list"
+      elif [[ $sim != verilator && ( $sim != "$sim2_name" || -z $sim2_run ) ]]; then
+        problem="unknown simulator"
       fi
+      if [[ -n $problem ]]; then
+        rows+=("$index $known ${name:-?} $sim $problem")
+      else
+        rows+=("$index $known $name $sim $top $file_list $seed ${plusargs[*]}")
+        printf '%s\0' --job "$results/$index" "$name" "$sim" "$top" "$file_list" "$seed" "${plusargs[@]}" \
+          >"$results/$index.args"
+      fi
+      index=$((index + 1))
     done
   done <"$test_list"
 done
 
 # -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+
+# The Verilator builds go first, then the runs of the second simulator and then
+# those of Verilator, each with the random tests ahead, so that no run waits
+# for its build and the long runs do not end the queue
+queue=()
+declare -A benches
+for row in "${rows[@]}"; do
+  read -r index known name sim top file_list _ <<<"$row"
+  if [[ -f $results/$index.args && $sim == verilator && -z ${benches[$top $file_list]:-} ]]; then
+    benches[$top $file_list]=1
+    printf '%s\0' --build "$top" "$file_list" >"$results/build.$index.args"
+    queue+=("build.$index")
+  fi
+done
+for group in "$sim2_name rand" "$sim2_name other" "verilator rand" "verilator other"; do
+  for row in "${rows[@]}"; do
+    read -r index known name sim _ <<<"$row"
+    [[ -f $results/$index.args && $sim == "${group% *}" ]] || continue
+    if [[ ($name == rand* && ${group#* } == rand) || ($name != rand* && ${group#* } == other) ]]; then
+      queue+=("$index")
+    fi
+  done
+done
+
+if [[ ${#queue[@]} -gt 0 ]]; then
+  printf '%s\n' "${queue[@]}" |
+    xargs -P "$jobs" -I {} sh -c 'xargs -0 -a "$1" bash "$2"' _ "$results/{}.args" "$0"
+fi
+
+# -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
+
+passed=0
+failed=0
+known_passed=0
+known_failed=0
+for row in "${rows[@]}"; do
+  read -r index known name sim rest <<<"$row"
+  if [[ ! -f $results/$index.args ]]; then
+    verdict=FAIL
+    detail=$rest
+  elif [[ -s $results/$index ]]; then
+    read -r verdict detail <"$results/$index"
+  else
+    verdict=FAIL
+    detail="no result"
+  fi
+  status=$verdict
+  [[ $known == 1 ]] && status="known-$verdict"
+  printf '%-17s %-28s %-10s %s\n' "$status" "$name" "$sim" "$detail"
+  if [[ $known == 1 ]]; then
+    if [[ $verdict == PASS ]]; then known_passed=$((known_passed + 1)); else known_failed=$((known_failed + 1)); fi
+  else
+    if [[ $verdict == PASS ]]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+  fi
+done
 
 # The known-issue count comes first so that the last line is the count that gates CI
 echo "known issues: $known_passed passed, $known_failed failed"
 echo "$passed passed, $failed failed"
 
-if [[ $failed -ne 0 || $ran -eq 0 ]]; then
+if [[ $failed -ne 0 || ${#rows[@]} -eq 0 ]]; then
   exit 1
 fi
