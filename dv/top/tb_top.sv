@@ -99,13 +99,24 @@ module tb_top;
     initial lhn_vifs::mem[s] = mem_if[s];
   end
 
-  // Reset starts with a falling edge at 1 ns, so that the asynchronous reset
+  // Reset starts with a falling edge at time 2, so that the asynchronous reset
   // acts before the first clock edge even where flops start from random values
   initial begin
     ctl.rst_n     = 1'b1;
     lhn_vifs::ctl = ctl;
     lhn_vifs::io  = io_if;
     lhn_vifs::apb = apb_if;
+  end
+
+  // In two-state simulation an asynchronous reset acts on its edge alone. A
+  // reset synchronizer that starts low from its random value would give the
+  // flops it drives no edge, and they would keep their random values until the
+  // first clock edge. Its output is held high until time 1 so that it always
+  // falls, at release or when reset falls.
+  initial begin
+    force u_dut.rst_sync_n = 1'b1;
+    #1;
+    release u_dut.rst_sync_n;
   end
 
   // ---------------------------------------------------------------------------
@@ -197,7 +208,7 @@ module tb_top;
     int unsigned  seed;
     if (!$value$plusargs("test=%s", name)) name = "rand_coherence";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    #1;
+    #2;
     tests = new(seed);
     tests.run(name);
   end

@@ -9,6 +9,9 @@
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n'*"
 lint_off -rule SYNCASYNCNET -file "*/lhn_rst_sync.sv" -match "*u_rst_sync.last_q'*"
 
+// The same holds for the synchronized reset, which the top-level testbench forces high at time zero
+lint_off -rule SYNCASYNCNET -file "*/lhn_top.sv" -match "*u_dut.rst_sync_n*"
+
 // The last macro column is padded when the width is not a multiple of the macro width, and the pad bits are never read
 lint_off -rule UNUSEDSIGNAL -file "*/lhn_ram_*_tiles.sv" -match "*'read_data_wide'*"
 
