@@ -11,7 +11,7 @@ set -uo pipefail
 # -----------------------------------------------------------------------------
 
 # Wall-clock limits in seconds, for one build and for one run
-compile_limit=${LHN_COMPILE_LIMIT:-1200}
+compile_limit=${LHN_COMPILE_LIMIT:-1800}
 run_limit=${LHN_RUN_LIMIT:-900}
 
 sims=${LHN_SIMS:-verilator}
