@@ -14,9 +14,13 @@ set -uo pipefail
 compile_limit=${LHN_COMPILE_LIMIT:-1800}
 run_limit=${LHN_RUN_LIMIT:-900}
 
+# One job per core, but at most one per 4 GB of memory, because a top-level
+# run of the second simulator can take over 4 GB
+memory_jobs=$(awk '/^MemTotal/ { print int($2 / (4 * 1024 * 1024)) }' /proc/meminfo)
+jobs=${LHN_JOBS:-$(( $(nproc) < memory_jobs ? $(nproc) : (memory_jobs > 0 ? memory_jobs : 1) ))}
+
 sims=${LHN_SIMS:-verilator}
 selected=${LHN_TESTS:-}
-jobs=${LHN_JOBS:-$(nproc)}
 sim2_name=${LHN_SIM2_NAME:-}
 sim2_run=${LHN_SIM2_RUN:+$(realpath "$LHN_SIM2_RUN")}
 build_root=$PWD/build/sim
