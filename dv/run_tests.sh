@@ -32,9 +32,12 @@ export LHN_SIM2_CACHE=$build_root/$sim2_name/cache
 # Loops of more than 32 iterations stay loops, which cuts the C++ of the
 # top-level bench by a third. The code run every cycle is built with -O1,
 # which takes about twice as long to compile as -O0 and runs several times
-# faster, and the code run once at the start is built with -O0.
+# faster, and the code run once at the start is built with -O0. The C++ files
+# are compiled one by one rather than in one group per job, so that no single
+# compile takes the whole build's time.
 verilator_flags=(--binary --timing --assert -Wall --x-assign unique --x-initial unique
-  --unroll-count 32 -j 2 -MAKEFLAGS "CXX=g++-14 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+  --unroll-count 32 -j 2 --output-groups 0
+  -MAKEFLAGS "CXX=g++-14 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
   rtl/lint/lhn.vlt ${LHN_VERILATOR_EXTRA:-})
 
 fail_pattern='%Error|(^|[^[:alnum:]_])(Error|ERROR|FATAL|Fatal)([^[:alnum:]_]|$)|[Aa]ssertion fail'
