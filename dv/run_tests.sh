@@ -30,15 +30,10 @@ export LHN_SIM2_CACHE=$build_root/$sim2_name/cache
 # are arguments of a call that suspends, which aborts the class testbenches
 # with "free(): invalid pointer", so the generated C++ is built with gcc 14.
 # Loops of more than 32 iterations stay loops, which cuts the C++ of the
-# top-level bench by a third. The code run every cycle is built with -O1,
-# which takes about twice as long to compile as -O0 and runs several times
-# faster, and the code run once at the start is built with -O0. The C++ files
-# are compiled one by one rather than in one group per job, so that no single
-# compile takes the whole build's time.
+# top-level bench by a third. Its files are compiled one by one rather than
+# in one group per job, so that no single compile takes the whole build's time.
 verilator_flags=(--binary --timing --assert -Wall --x-assign unique --x-initial unique
-  --unroll-count 32 -j 2 --output-groups 0
-  -MAKEFLAGS "CXX=g++-14 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-  rtl/lint/lhn.vlt ${LHN_VERILATOR_EXTRA:-})
+  --unroll-count 32 -j 2 --output-groups 0 rtl/lint/lhn.vlt ${LHN_VERILATOR_EXTRA:-})
 
 fail_pattern='%Error|(^|[^[:alnum:]_])(Error|ERROR|FATAL|Fatal)([^[:alnum:]_]|$)|[Aa]ssertion fail'
 
@@ -49,14 +44,20 @@ fail_pattern='%Error|(^|[^[:alnum:]_])(Error|ERROR|FATAL|Fatal)([^[:alnum:]_]|$)
 # Builds a Verilator bench once, under a lock, for every test that shares it.
 # Sets build_dir, or build_error to the log of a failed build.
 verilator_build() {
-  local top=$1 file_list=$2 lock
+  local top=$1 file_list=$2 lock opt
   build_dir=$build_root/verilator/$top.$(basename "$file_list" .f)
   build_error=
   mkdir -p "$build_dir"
   exec {lock}>"$build_dir.lock"
   flock "$lock"
   if [[ ! -f $build_dir/built && ! -f $build_dir/failed ]]; then
+    # The top-level bench runs long tests, so its code run in every cycle is
+    # built with -O1, which compiles in about 2.5 times the time of -O0 and runs
+    # several times faster. The unit benches run for seconds.
+    opt=-O0
+    [[ $top == tb_top ]] && opt=-O1
     if timeout "$compile_limit" verilator "${verilator_flags[@]}" -f "$file_list" \
+      -MAKEFLAGS "CXX=g++-14 OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
       --top-module "$top" -Mdir "$build_dir" -o "V$top" >"$build_dir/compile.log" 2>&1 </dev/null; then
       touch "$build_dir/built"
     else
