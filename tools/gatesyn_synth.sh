@@ -11,7 +11,7 @@ cd "$root" || exit 1
 
 top=${TOP:-lhn_top}
 params=${PARAMS:-}
-threads=2
+threads=${SYNTH_THREADS:-2}
 time_limit=${SYNTH_TIME_LIMIT:-5400}
 sdc=syn/lhn.sdc
 out=build/synth/$top
