@@ -85,9 +85,14 @@ module lhn_pipe_chk
   assert property (pipe_init_done |=> pipe_init_done)
   else $error("lhn_pipe init_done fell without a reset");
 
-  a_pass_hazard :
-  assert property (trk_pipe_pass_valid |-> !pass_hazard)
-  else $error("lhn_pipe received a pass to a busy set or a blocked bank");
+  // An immediate assertion of one expression, which a formal run can also take
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_pass_hazard :
+      assert (!(trk_pipe_pass_valid && pass_hazard))
+      else $error("lhn_pipe received a pass to a busy set or a blocked bank");
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // One pass per stage, result in P4

@@ -29,49 +29,100 @@ module lhn_trk_issue
     output lhn_pass_t                   trk_pipe_pass
 );
 
-  logic          [NUM_ENTRIES-1:0] is_lookup;
-  logic          [NUM_ENTRIES-1:0] is_complete;
-  logic          [NUM_ENTRIES-1:0] busy;
-  logic          [NUM_ENTRIES-1:0] ready;
-  logic          [NUM_ENTRIES-1:0] ready_complete;
-  logic          [NUM_ENTRIES-1:0] request;
-  logic          [NUM_ENTRIES-1:0] grant;
-  logic                            grant_valid;
-  logic          [ENTRY_WIDTH-1:0] grant_index;
-  logic                            new_busy;
-  logic                            bypass;
-  lhn_trk_view_t                   grant_view;
-  logic                            pass_valid_d;
-  lhn_pass_t                       pass_d;
-  logic                            pass_valid_q;
-  lhn_pass_t                       pass_q;
-  logic                            unused_new_fields;
+  // Passes that left the pass register in the two preceding cycles
+  localparam int unsigned IssuedDepth = 2;
+
+  logic           [NUM_ENTRIES-1:0]                    is_lookup;
+  logic           [NUM_ENTRIES-1:0]                    is_complete;
+  logic           [NUM_ENTRIES-1:0]                    busy;
+  logic           [NUM_ENTRIES-1:0]                    ready;
+  logic           [NUM_ENTRIES-1:0]                    ready_complete;
+  logic           [NUM_ENTRIES-1:0]                    request;
+  logic           [NUM_ENTRIES-1:0]                    grant;
+  logic                                                grant_valid;
+  logic           [ENTRY_WIDTH-1:0]                    grant_index;
+  logic                                                new_busy;
+  logic                                                bypass;
+  lhn_trk_view_t                                       grant_view;
+  logic                                                pass_valid_d;
+  lhn_pass_t                                           pass_d;
+  logic                                                pass_valid_q;
+  lhn_pass_t                                           pass_q;
+  logic           [IssuedDepth-1:0]                    issued_valid_q;
+  logic           [IssuedDepth-1:0][SLC_SET_WIDTH-1:0] issued_set_q;
+  lhn_pipe_busy_t                                      next_busy;
+  logic                                                unused_new_fields;
+
+  // ---------------------------------------------------------------------------
+  // Busy report of the next cycle
+  // ---------------------------------------------------------------------------
+
+  // A pass picked now reaches the pipeline from the pass register in the next
+  // cycle, so it is checked against the busy report of that cycle and not the
+  // current one. That report holds the pass register and the passes issued in
+  // the two preceding cycles, and blocks the bank of the older of those two,
+  // whose P4 write would meet the new pass's P1 read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_valid_q <= '0;
+    end else begin
+      issued_valid_q <= {issued_valid_q[IssuedDepth-2:0], pass_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_valid_q) begin
+      issued_set_q[0] <= slc_set_of(pass_q.line_addr);
+    end
+    for (int slot = 1; slot < IssuedDepth; slot++) begin
+      if (issued_valid_q[slot-1]) begin
+        issued_set_q[slot] <= issued_set_q[slot-1];
+      end
+    end
+  end
+
+  // The set is the low part of the line address, so it also gives the bank
+  always_comb begin
+    next_busy              = '0;
+    next_busy.set_valid[0] = pass_valid_q;
+    next_busy.set[0]       = slc_set_of(pass_q.line_addr);
+    for (int slot = 0; slot < IssuedDepth; slot++) begin
+      next_busy.set_valid[slot+1] = issued_valid_q[slot];
+      next_busy.set[slot+1]       = issued_set_q[slot];
+    end
+    if (issued_valid_q[IssuedDepth-1]) begin
+      next_busy.bank_block = NUM_BANKS'(1) <<
+          bank_of(LINE_ADDR_WIDTH'(issued_set_q[IssuedDepth-1]));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Set and bank masking
   // ---------------------------------------------------------------------------
 
-  // The pass on the output this cycle is masked here as well, whatever the pipeline reports
-  function automatic logic set_busy(input logic [LINE_ADDR_WIDTH-1:0] line,
-                                    input lhn_pipe_busy_t pipe_busy, input logic output_valid,
-                                    input logic [SLC_SET_WIDTH-1:0] output_set);
-    logic [SLC_SET_WIDTH-1:0] set;
-    logic                     hit;
-    set = slc_set_of(line);
-    hit = pipe_busy.bank_block[bank_of(line)];
+  function automatic logic report_hit(input logic [LINE_ADDR_WIDTH-1:0] line,
+                                      input lhn_pipe_busy_t report);
+    logic hit;
+    hit = report.bank_block[bank_of(line)];
     for (int slot = 0; slot < PIPE_BUSY_SLOTS; slot++) begin
-      hit = hit || (pipe_busy.set_valid[slot] && (pipe_busy.set[slot] == set));
+      hit = hit || (report.set_valid[slot] && (report.set[slot] == slc_set_of(line)));
     end
-    hit = hit || (output_valid && (output_set == set));
     return hit;
   endfunction
 
+  function automatic logic set_busy(input logic [LINE_ADDR_WIDTH-1:0] line,
+                                    input lhn_pipe_busy_t next_report,
+                                    input lhn_pipe_busy_t current_report);
+    return report_hit(line, next_report) || report_hit(line, current_report);
+  endfunction
+
+  // The pipeline's current report is honoured as well, so that a set or bank it
+  // holds beyond the stage timing above also blocks the pick
   always_comb begin
     for (int index = 0; index < NUM_ENTRIES; index++) begin
-      is_lookup[index] = (entry_view[index].phase == PHASE_LOOKUP);
+      is_lookup[index]   = (entry_view[index].phase == PHASE_LOOKUP);
       is_complete[index] = (entry_view[index].phase == PHASE_COMPLETE);
-      busy[index] = set_busy(entry_view[index].req.line_addr, pipe_trk_busy, pass_valid_q,
-                             slc_set_of(pass_q.line_addr));
+      busy[index]        = set_busy(entry_view[index].req.line_addr, next_busy, pipe_trk_busy);
     end
   end
 
@@ -103,10 +154,8 @@ module lhn_trk_issue
   );
 
   // A head linked this cycle is younger than every entry, so it goes only when no other is ready
-  assign new_busy = set_busy(
-      new_req.line_addr, pipe_trk_busy, pass_valid_q, slc_set_of(pass_q.line_addr)
-  );
-  assign bypass = !grant_valid && new_valid && !new_busy;
+  assign new_busy = set_busy(new_req.line_addr, next_busy, pipe_trk_busy);
+  assign bypass   = !grant_valid && new_valid && !new_busy;
 
   always_comb begin
     grant_view = '0;
