@@ -137,13 +137,39 @@ DAT in run from 17 ports to 4 slices. SNP, RSP out and DAT out run from 4
 slices to 17 ports. REQ goes to the slice given by the hash, and RSP in and
 DAT in go to the slice named in their HTID.
 
-Each slice's REQ arbiter takes the oldest stamp among the 17 queue heads,
-ties going to the lower port, so requests to one slice are allocated in the
-order in which the ports accepted them. The other switches use round-robin
-arbiters at each output, and DAT switches arbitrate per beat. A snoop
-carries a target vector and is copied to each target port as that port
-becomes ready. The slice's snoop queue entry retires when every copy has
-gone.
+Each port's REQ head for a slice is first taken into a head register with
+a spare entry behind it, so the port sees a ready driven from flops. Each
+slice's REQ arbiter takes the oldest stamp among the 17 registered heads,
+ties going to the lower port, and moves the winner into an output register
+with a skid entry. The arbiter is a tournament of 4-input nodes in which
+every pair is compared at once, three levels for 17 ports. The spare entry
+puts a port's next head in place in the cycle after its predecessor leaves,
+so no younger head of another port can pass it, and requests to one slice
+are allocated in the order in which the ports accepted them.
+
+The other switches use round-robin arbiters at each output, and DAT
+switches arbitrate per beat. RSP in and DAT in arbitrate among the port
+queue heads into an output register with a skid entry per slice. Every
+outbound class (SNP, RSP out and DAT out) ends in an output register with a
+skid entry per port, so no slice queue waits on a port's ready in the same
+cycle. A snoop carries a target vector and is copied to each target port as
+that port's output register has room. The slice's snoop queue entry retires
+when every copy has gone.
+
+RSP out and DAT out keep a queue per slice whose oldest entries may leave
+out of order, each toward a different port, so the order toward each port
+is kept. An entry taken by a port's arbiter is removed from its queue in the
+next cycle, which keeps the queue's compaction off the arbitration path. The
+window therefore holds one entry more than it offers in steady flow. The
+sizes are given in the following table.
+
+=========  ===========  ======  ===============================================
+Class      Queue depth  Window  Output register
+=========  ===========  ======  ===============================================
+SNP        2            1       2 entries per requester port
+RSP out    3            2       2 entries per port
+DAT out    5            3       2 beats per port
+=========  ===========  ======  ===============================================
 
 =====
 Slice
@@ -378,7 +404,10 @@ The I/O port is port 16. It has no presence bit and caches nothing. It
 splits each AXI4 burst into line requests (READ_ONCE, WR_UNIQUE_FULL or
 WR_UNIQUE_PTL) and issues them through the fabric like any port, with txn_ids
 0 to 63 naming its 64 line slots. A read table and a write table of 64
-transactions each hold the AXI state. Write strobes are collected per line
+transactions each hold the AXI state. The write table keeps each burst's
+descriptor in a RAM, from which the W engine, taking bursts in AW order,
+fetches it ahead into a three-entry stage. A burst accepted while the RAM
+holds none waiting goes straight to the stage. Write strobes are collected per line
 in the line slot before the request is issued. A write transaction waits
 until every line of the previous write with the same AWID has completed,
 and its B response follows its own last line. Read data is buffered per line
@@ -435,12 +464,12 @@ from acceptance at the port to the first data beat at the port.
 ===================================================================  ======
 Step                                                                 Cycles
 ===================================================================  ======
-Port ingress and fabric REQ                                          3
+Port ingress and fabric REQ                                          4
 Tracker CAM and allocation                                           2
 Pipeline issue, SF and tag read, ECC, compare, decision              4
 Data array read and correction                                       3
-Slice DAT out, fabric, port egress                                   3
-Total                                                                15
+Slice DAT out, fabric, port egress                                   4
+Total                                                                17
 ===================================================================  ======
 
 The forward path is budgeted in the following table against the 8-cycle
@@ -452,19 +481,23 @@ the owner model's response time.
 Step                                                                 Cycles
 ===================================================================  ======
 Owner port DAT in ingress                                            1
-Fabric DAT in                                                        2
+Fabric DAT in                                                        1
 Slice DAT out merge (pass-through)                                   2
-Fabric DAT out                                                       2
+Fabric DAT out                                                       3
 Reader port egress                                                   1
 Total                                                                8
 ===================================================================  ======
+
+The unloaded SLC-hit read measures 17 cycles (``make test TESTS=lat_slc_hit``)
+and the forward 8 cycles (``make test TESTS=lat_forward``).
 
 For the throughput target (3.2 beats per cycle on random SLC-hit reads with
 DAT out ready high 90% of cycles), each slice must finish 0.4 reads per
 cycle. That takes 0.4 SF reads, 0.4 SF writes and 0.4 tag reads per cycle,
 within one access per bank per cycle, and 0.8 data beats per cycle out of a
-one-beat-per-cycle data path. The DAT out fabric is estimated to saturate at
-about 0.88 beats per slice per cycle, a thin margin, and the port egress
+one-beat-per-cycle data path. The DAT out fabric alone carries 0.997 beats
+per slice per cycle to random ports whose requesters hold ready high 90% of
+cycles (``make test TESTS=fabric_dato_throughput``), and the port egress
 buffers absorb the cycles with ready low.
 
 Storage per slice is given in the following table, from the sizes of the

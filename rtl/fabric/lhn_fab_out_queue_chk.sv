@@ -5,8 +5,8 @@
 
 module lhn_fab_out_queue_chk #(
     parameter  int OUTPUTS    = 17,
-    parameter  int DEPTH      = 4,
-    parameter  int WINDOW     = 2,
+    parameter  int DEPTH      = 5,
+    parameter  int WINDOW     = 3,
     localparam int CountWidth = $clog2(DEPTH + 1)
 ) (
     input logic                               clk,
@@ -15,7 +15,9 @@ module lhn_fab_out_queue_chk #(
     input logic [   OUTPUTS-1:0]              in_dest,
     input logic [     DEPTH-1:0]              entry_valid_q,
     input logic [     DEPTH-1:0][OUTPUTS-1:0] entry_dest_q,
-    input logic [    WINDOW-1:0]              head_pop,
+    input logic [     DEPTH-1:0]              entry_gone_q,
+    input logic [    WINDOW-1:0]              entry_live,
+    input logic [    WINDOW-1:0]              head_take,
     input logic [CountWidth-1:0]              count_q
 );
 
@@ -32,7 +34,7 @@ module lhn_fab_out_queue_chk #(
   endclocking
 
   default disable iff (!rst_n); a_count_bound :
-  assert property (count_q <= CountWidth'(DEPTH))
+  assert property (32'(count_q) <= DEPTH)
   else $error("lhn_fab_out_queue count %0d exceeds %0d", count_q, DEPTH);
 
   a_count_matches :
@@ -48,6 +50,17 @@ module lhn_fab_out_queue_chk #(
     assert property (entry_valid_q[slot] |-> $onehot(entry_dest_q[slot]))
     else $error("lhn_fab_out_queue entry %0d names no single output", slot);
 
+    a_gone_valid :
+    assert property (entry_gone_q[slot] |-> entry_valid_q[slot])
+    else $error("lhn_fab_out_queue empty entry %0d marked gone", slot);
+
+    // A taken entry leaves the window in the next cycle
+    if (slot >= WINDOW) begin : g_gone_window
+      a_gone_in_window :
+      assert property (!entry_gone_q[slot])
+      else $error("lhn_fab_out_queue entry %0d marked gone outside the window", slot);
+    end
+
     if (slot > 0) begin : g_packed
       a_packed :
       assert property (entry_valid_q[slot] |-> entry_valid_q[slot-1])
@@ -56,13 +69,13 @@ module lhn_fab_out_queue_chk #(
   end
 
   for (genvar slot = 0; slot < WINDOW; slot++) begin : g_window
-    a_pop_valid :
-    assert property (head_pop[slot] |-> entry_valid_q[slot])
-    else $error("lhn_fab_out_queue popped empty entry %0d", slot);
+    a_take_live :
+    assert property (head_take[slot] |-> entry_live[slot])
+    else $error("lhn_fab_out_queue took entry %0d, which is empty or gone", slot);
 
     for (genvar older = 0; older < slot; older++) begin : g_older
       a_order_per_output :
-      assert property (head_pop[slot] && entry_valid_q[older] && !head_pop[older]
+      assert property (head_take[slot] && entry_live[older] && !head_take[older]
                        |-> (entry_dest_q[older] & entry_dest_q[slot]) == '0)
       else
         $error(
@@ -84,6 +97,8 @@ bind lhn_fab_out_queue lhn_fab_out_queue_chk #(
     .in_dest      (in_dest),
     .entry_valid_q(entry_valid_q),
     .entry_dest_q (entry_dest_q),
-    .head_pop     (head_pop),
+    .entry_gone_q (entry_gone_q),
+    .entry_live   (entry_live[WINDOW-1:0]),
+    .head_take    (head_take),
     .count_q      (count_q)
 );

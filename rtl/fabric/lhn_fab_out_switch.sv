@@ -8,8 +8,8 @@ module lhn_fab_out_switch
 #(
     parameter int WIDTH       = 8,
     parameter int OUTPUTS     = NUM_PORTS,
-    parameter int QUEUE_DEPTH = 4,
-    parameter int WINDOW      = 2
+    parameter int QUEUE_DEPTH = 5,
+    parameter int WINDOW      = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,14 +26,15 @@ module lhn_fab_out_switch
     input  logic [OUTPUTS-1:0]            dst_ready
 );
 
-  localparam int SliceIndexWidth = $clog2(NUM_SLICES);
-  localparam int WindowIndexWidth = (WINDOW > 1) ? $clog2(WINDOW) : 1;
+  // The arbiter's index output is left open, the one-hot grant selects the data
+  /* verilator lint_off PINCONNECTEMPTY */
 
   logic [NUM_SLICES-1:0][    WINDOW-1:0][  WIDTH-1:0] head_data;
   logic [NUM_SLICES-1:0][    WINDOW-1:0][OUTPUTS-1:0] head_dest;
-  logic [NUM_SLICES-1:0][    WINDOW-1:0]              head_pop;
+  logic [NUM_SLICES-1:0][    WINDOW-1:0]              head_take;
   logic [   OUTPUTS-1:0][NUM_SLICES-1:0]              grant;
   logic [   OUTPUTS-1:0][NUM_SLICES-1:0]              taken;
+  logic [   OUTPUTS-1:0]                              out_ready;
 
   // ---------------------------------------------------------------------------
   // Slice queues
@@ -62,29 +63,27 @@ module lhn_fab_out_switch
         .in_dest  (dest),
         .head_data(head_data[slice]),
         .head_dest(head_dest[slice]),
-        .head_pop (head_pop[slice])
+        .head_take(head_take[slice])
     );
   end
 
   // ---------------------------------------------------------------------------
-  // Output arbitration
+  // Output arbitration and registers
   // ---------------------------------------------------------------------------
 
-  // Each slice offers at most one window entry to an output
+  // Each slice offers at most one window entry to an output. The output
+  // register with its skid entry gives a ready taken from flops, so no queue
+  // waits on a port's ready in the same cycle.
   for (genvar output_index = 0; output_index < OUTPUTS; output_index++) begin : g_output
-    logic [     NUM_SLICES-1:0]                       request;
-    logic [     NUM_SLICES-1:0][WindowIndexWidth-1:0] position;
-    logic [SliceIndexWidth-1:0]                       grant_index;
+    logic [NUM_SLICES-1:0] request;
+    logic                  grant_valid;
+    logic [     WIDTH-1:0] grant_data;
 
     always_comb begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        request[slice]  = 1'b0;
-        position[slice] = '0;
+        request[slice] = 1'b0;
         for (int slot = 0; slot < WINDOW; slot++) begin
-          if (head_dest[slice][slot][output_index]) begin
-            request[slice]  = 1'b1;
-            position[slice] = WindowIndexWidth'(slot);
-          end
+          request[slice] = request[slice] || head_dest[slice][slot][output_index];
         end
       end
     end
@@ -95,27 +94,53 @@ module lhn_fab_out_switch
         .clk        (clk),
         .rst_n      (rst_n),
         .request    (request),
-        .accept     (dst_ready[output_index]),
+        .accept     (out_ready[output_index]),
         .grant      (grant[output_index]),
-        .grant_valid(dst_valid[output_index]),
-        .grant_index(grant_index)
+        .grant_valid(grant_valid),
+        .grant_index()
     );
 
-    assign dst_data[output_index] = head_data[grant_index][position[grant_index]];
-    assign taken[output_index]    = dst_ready[output_index] ? grant[output_index] : '0;
+    // One-hot AND-OR select of the granted window entry
+    always_comb begin
+      grant_data = '0;
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        for (int slot = 0; slot < WINDOW; slot++) begin
+          grant_data = grant_data | (head_data[slice][slot]
+                                     & {WIDTH{grant[output_index][slice]
+                                              && head_dest[slice][slot][output_index]}});
+        end
+      end
+    end
+
+    assign taken[output_index] = out_ready[output_index] ? grant[output_index] : '0;
+
+    lhn_skid #(
+        .WIDTH(WIDTH)
+    ) u_out (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (grant_valid),
+        .in_ready (out_ready[output_index]),
+        .in_data  (grant_data),
+        .out_valid(dst_valid[output_index]),
+        .out_ready(dst_ready[output_index]),
+        .out_data (dst_data[output_index])
+    );
   end
 
   always_comb begin
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       for (int slot = 0; slot < WINDOW; slot++) begin
-        head_pop[slice][slot] = 1'b0;
+        head_take[slice][slot] = 1'b0;
         for (int output_index = 0; output_index < OUTPUTS; output_index++) begin
           if (taken[output_index][slice] && head_dest[slice][slot][output_index]) begin
-            head_pop[slice][slot] = 1'b1;
+            head_take[slice][slot] = 1'b1;
           end
         end
       end
     end
   end
+
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

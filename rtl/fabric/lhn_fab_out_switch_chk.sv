@@ -7,15 +7,14 @@ module lhn_fab_out_switch_chk
   import lhn_pkg::*;
 #(
     parameter int OUTPUTS = NUM_PORTS,
-    parameter int WINDOW  = 2
+    parameter int WINDOW  = 3
 ) (
     input logic                                                  clk,
     input logic                                                  rst_n,
     input logic [NUM_SLICES-1:0]                                 src_valid,
     input logic [NUM_SLICES-1:0][PORT_ID_WIDTH-1:0]              src_port,
     input logic [NUM_SLICES-1:0][       WINDOW-1:0][OUTPUTS-1:0] head_dest,
-    input logic [   OUTPUTS-1:0]                                 dst_valid,
-    input logic [   OUTPUTS-1:0]                                 dst_ready,
+    input logic [   OUTPUTS-1:0]                                 out_ready,
     input logic [   OUTPUTS-1:0][   NUM_SLICES-1:0]              taken
 );
 
@@ -46,14 +45,14 @@ module lhn_fab_out_switch_chk
     assert property ($onehot0(taken[output_index]))
     else $error("output %0d took several messages in one cycle", output_index);
 
-    // Nothing but this class's own output holds a waiting message back
+    // Nothing but this class's own output register holds a waiting message back
     a_work_conserving :
-    assert property ((wanted != '0) && dst_ready[output_index] |-> taken[output_index] != '0)
-    else $error("output %0d was ready but no message moved", output_index);
+    assert property ((wanted != '0) && out_ready[output_index] |-> taken[output_index] != '0)
+    else $error("output %0d register was free but no message moved", output_index);
 
-    a_valid :
-    assert property (dst_valid[output_index] == (wanted != '0))
-    else $error("output %0d valid disagrees with waiting messages", output_index);
+    a_taken_wanted :
+    assert property ((taken[output_index] & ~wanted) == '0)
+    else $error("output %0d took a message from a slice that offered none", output_index);
   end
 
 endmodule
@@ -67,7 +66,6 @@ bind lhn_fab_out_switch lhn_fab_out_switch_chk #(
     .src_valid(src_valid),
     .src_port (src_port),
     .head_dest(head_dest),
-    .dst_valid(dst_valid),
-    .dst_ready(dst_ready),
+    .out_ready(out_ready),
     .taken    (taken)
 );

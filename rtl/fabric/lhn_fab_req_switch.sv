@@ -20,30 +20,56 @@ module lhn_fab_req_switch
     input  logic         [NUM_SLICES-1:0] slc_fab_req_ready
 );
 
+  localparam int MsgWidth = $bits(lhn_req_msg_t);
+
+  logic         [NUM_SLICES-1:0][NUM_PORTS-1:0] head_valid;
+  lhn_req_msg_t [NUM_SLICES-1:0][NUM_PORTS-1:0] head;
+  logic         [NUM_SLICES-1:0][NUM_PORTS-1:0] head_pop;
+  logic         [NUM_SLICES-1:0]                out_ready;
+
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-    logic         [           NUM_PORTS-1:0]                  request;
-    logic         [           NUM_PORTS-1:0][STAMP_WIDTH-1:0] stamp;
-    logic         [           NUM_PORTS-1:0]                  grant;
-    logic                                                     grant_valid;
-    logic                                                     skid_ready;
-    lhn_req_msg_t                                             skid_in;
-    logic         [$bits(lhn_req_msg_t)-1:0]                  skid_out;
+    logic         [NUM_PORTS-1:0][STAMP_WIDTH-1:0] stamp;
+    logic         [NUM_PORTS-1:0]                  grant;
+    logic                                          grant_valid;
+    lhn_req_msg_t                                  out_in;
+    logic         [ MsgWidth-1:0]                  out_data;
+
+    // -------------------------------------------------------------------------
+    // Head registers
+    // -------------------------------------------------------------------------
+
+    // Each port's head is registered with a spare entry behind it. The port
+    // sees a ready taken from flops, and the next head of a port is in place
+    // the cycle after its predecessor leaves, so no younger head from another
+    // port can slip ahead of it.
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+      logic [MsgWidth-1:0] head_data;
+
+      lhn_skid #(
+          .WIDTH(MsgWidth)
+      ) u_head (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (port_fab_req_valid[port][slice]),
+          .in_ready (fab_port_req_ready[port][slice]),
+          .in_data  (port_fab_req[port][slice]),
+          .out_valid(head_valid[slice][port]),
+          .out_ready(head_pop[slice][port]),
+          .out_data (head_data)
+      );
+
+      assign head[slice][port] = lhn_req_msg_t'(head_data);
+      assign stamp[port]       = head[slice][port].stamp;
+    end
 
     // -------------------------------------------------------------------------
     // Arbitration
     // -------------------------------------------------------------------------
 
-    always_comb begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        request[port] = port_fab_req_valid[port][slice];
-        stamp[port]   = port_fab_req[port][slice].stamp;
-      end
-    end
-
     lhn_fab_stamp_arb #(
         .N(NUM_PORTS)
     ) u_arb (
-        .request    (request),
+        .request    (head_valid[slice]),
         .stamp      (stamp),
         .grant      (grant),
         .grant_valid(grant_valid)
@@ -51,36 +77,32 @@ module lhn_fab_req_switch
 
     // One-hot AND-OR select of the granted head
     always_comb begin
-      skid_in = '0;
+      out_in = '0;
       for (int port = 0; port < NUM_PORTS; port++) begin
-        skid_in = skid_in | (port_fab_req[port][slice] & {$bits(lhn_req_msg_t) {grant[port]}});
+        out_in = out_in | (head[slice][port] & {MsgWidth{grant[port]}});
       end
     end
 
-    always_comb begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        fab_port_req_ready[port][slice] = grant[port] && skid_ready;
-      end
-    end
+    assign head_pop[slice] = out_ready[slice] ? grant : '0;
 
     // -------------------------------------------------------------------------
     // Output register
     // -------------------------------------------------------------------------
 
     lhn_skid #(
-        .WIDTH($bits(lhn_req_msg_t))
-    ) u_skid (
+        .WIDTH(MsgWidth)
+    ) u_out (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (grant_valid),
-        .in_ready (skid_ready),
-        .in_data  (skid_in),
+        .in_ready (out_ready[slice]),
+        .in_data  (out_in),
         .out_valid(fab_slc_req_valid[slice]),
         .out_ready(slc_fab_req_ready[slice]),
-        .out_data (skid_out)
+        .out_data (out_data)
     );
 
-    assign fab_slc_req[slice] = lhn_req_msg_t'(skid_out);
+    assign fab_slc_req[slice] = lhn_req_msg_t'(out_data);
   end
 
 endmodule

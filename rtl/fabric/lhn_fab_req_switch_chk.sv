@@ -13,7 +13,11 @@ module lhn_fab_req_switch_chk
     input logic         [ NUM_PORTS-1:0][NUM_SLICES-1:0] fab_port_req_ready,
     input logic         [NUM_SLICES-1:0]                 fab_slc_req_valid,
     input lhn_req_msg_t [NUM_SLICES-1:0]                 fab_slc_req,
-    input logic         [NUM_SLICES-1:0]                 slc_fab_req_ready
+    input logic         [NUM_SLICES-1:0]                 slc_fab_req_ready,
+    input logic         [NUM_SLICES-1:0][ NUM_PORTS-1:0] head_valid,
+    input lhn_req_msg_t [NUM_SLICES-1:0][ NUM_PORTS-1:0] head,
+    input logic         [NUM_SLICES-1:0][ NUM_PORTS-1:0] head_pop,
+    input logic         [NUM_SLICES-1:0]                 out_ready
 );
 
   // Last request handed to each slice, in acceptance order
@@ -39,17 +43,31 @@ module lhn_fab_req_switch_chk
   default disable iff (!rst_n);
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-    logic [NUM_PORTS-1:0] taken;
+    a_pop_onehot :
+    assert property ($onehot0(head_pop[slice]))
+    else $error("slice %0d took several heads in one cycle", slice);
 
-    always_comb begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        taken[port] = port_fab_req_valid[port][slice] && fab_port_req_ready[port][slice];
+    a_pop_valid :
+    assert property ((head_pop[slice] & ~head_valid[slice]) == '0)
+    else $error("slice %0d took an empty head", slice);
+
+    // Nothing but the output register holds a waiting head back
+    a_work_conserving :
+    assert property ((head_valid[slice] != '0) && out_ready[slice] |-> head_pop[slice] != '0)
+    else $error("slice %0d output was free but no head moved", slice);
+
+    // The head taken is at least as old as every other registered head
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_oldest
+      for (genvar other = 0; other < NUM_PORTS; other++) begin : g_other
+        if (other != port) begin : g_pair
+          a_oldest :
+          assert property (head_pop[slice][port] && head_valid[slice][other] |-> !stamp_older(
+              head[slice][other].stamp, head[slice][port].stamp
+          ) && ((head[slice][other].stamp != head[slice][port].stamp) || (other > port)))
+          else $error("slice %0d took port %0d ahead of older port %0d", slice, port, other);
+        end
       end
     end
-
-    a_take_onehot :
-    assert property ($onehot0(taken))
-    else $error("slice %0d took several requests in one cycle", slice);
 
     a_out_stable :
     assert property (fab_slc_req_valid[slice] && !slc_fab_req_ready[slice]
@@ -102,5 +120,9 @@ bind lhn_fab_req_switch lhn_fab_req_switch_chk u_lhn_fab_req_switch_chk (
     .fab_port_req_ready(fab_port_req_ready),
     .fab_slc_req_valid (fab_slc_req_valid),
     .fab_slc_req       (fab_slc_req),
-    .slc_fab_req_ready (slc_fab_req_ready)
+    .slc_fab_req_ready (slc_fab_req_ready),
+    .head_valid        (head_valid),
+    .head              (head),
+    .head_pop          (head_pop),
+    .out_ready         (out_ready)
 );

@@ -34,6 +34,7 @@ module lhn_fab_snp_switch
   logic         [   NUM_SLICES-1:0][NUM_REQ_PORTS-1:0] remaining;
   logic         [   NUM_SLICES-1:0][NUM_REQ_PORTS-1:0] copy_sent;
   logic         [NUM_REQ_PORTS-1:0][   NUM_SLICES-1:0] grant;
+  logic         [NUM_REQ_PORTS-1:0]                    out_ready;
 
   // ---------------------------------------------------------------------------
   // Slice queues
@@ -68,9 +69,14 @@ module lhn_fab_snp_switch
   // Copies
   // ---------------------------------------------------------------------------
 
+  // Each port's copy goes through an output register with a skid entry, so
+  // the snoop queues never wait on a port's ready in the same cycle
   for (genvar port = 0; port < NUM_REQ_PORTS; port++) begin : g_port
-    logic [     NUM_SLICES-1:0] request;
-    logic [SliceIndexWidth-1:0] grant_index;
+    logic     [      NUM_SLICES-1:0] request;
+    logic                            grant_valid;
+    logic     [ SliceIndexWidth-1:0] grant_index;
+    lhn_snp_t                        grant_snp;
+    logic     [$bits(lhn_snp_t)-1:0] out_data;
 
     always_comb begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
@@ -84,20 +90,35 @@ module lhn_fab_snp_switch
         .clk        (clk),
         .rst_n      (rst_n),
         .request    (request),
-        .accept     (port_fab_snp_ready[port]),
+        .accept     (out_ready[port]),
         .grant      (grant[port]),
-        .grant_valid(fab_port_snp_valid[port]),
+        .grant_valid(grant_valid),
         .grant_index(grant_index)
     );
 
-    assign fab_port_snp[port] = head[grant_index].snp;
+    assign grant_snp = head[grant_index].snp;
+
+    lhn_skid #(
+        .WIDTH($bits(lhn_snp_t))
+    ) u_out (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (grant_valid),
+        .in_ready (out_ready[port]),
+        .in_data  (grant_snp),
+        .out_valid(fab_port_snp_valid[port]),
+        .out_ready(port_fab_snp_ready[port]),
+        .out_data (out_data)
+    );
+
+    assign fab_port_snp[port] = lhn_snp_t'(out_data);
   end
 
   // A head retires in the cycle its last copy goes
   always_comb begin
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       for (int port = 0; port < NUM_REQ_PORTS; port++) begin
-        copy_sent[slice][port] = grant[port][slice] && port_fab_snp_ready[port];
+        copy_sent[slice][port] = grant[port][slice] && out_ready[port];
       end
       head_pop[slice] = head_valid[slice] && ((remaining[slice] & ~copy_sent[slice]) == '0);
     end

@@ -14,8 +14,7 @@ module lhn_fab_snp_switch_chk
     input logic         [   NUM_SLICES-1:0][NUM_REQ_PORTS-1:0] sent_q,
     input logic         [   NUM_SLICES-1:0][NUM_REQ_PORTS-1:0] remaining,
     input logic         [   NUM_SLICES-1:0][NUM_REQ_PORTS-1:0] copy_sent,
-    input logic         [NUM_REQ_PORTS-1:0]                    fab_port_snp_valid,
-    input logic         [NUM_REQ_PORTS-1:0]                    port_fab_snp_ready
+    input logic         [NUM_REQ_PORTS-1:0]                    out_ready
 );
 
   default clocking @(posedge clk);
@@ -60,26 +59,22 @@ module lhn_fab_snp_switch_chk
     assert property ($onehot0(granted))
     else $error("port %0d took several snoops in one cycle", port);
 
+    // Nothing but the port's own output register holds a waiting copy back
     a_work_conserving :
-    assert property ((wanted != '0) && port_fab_snp_ready[port] |-> granted != '0)
-    else $error("port %0d was ready but no snoop moved", port);
-
-    a_valid :
-    assert property (fab_port_snp_valid[port] == (wanted != '0))
-    else $error("port %0d snoop valid disagrees with waiting copies", port);
+    assert property ((wanted != '0) && out_ready[port] |-> granted != '0)
+    else $error("port %0d output register was free but no snoop moved", port);
   end
 
 endmodule
 
 bind lhn_fab_snp_switch lhn_fab_snp_switch_chk u_lhn_fab_snp_switch_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .head_valid        (head_valid),
-    .head              (head),
-    .head_pop          (head_pop),
-    .sent_q            (sent_q),
-    .remaining         (remaining),
-    .copy_sent         (copy_sent),
-    .fab_port_snp_valid(fab_port_snp_valid),
-    .port_fab_snp_ready(port_fab_snp_ready)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .head_valid(head_valid),
+    .head      (head),
+    .head_pop  (head_pop),
+    .sent_q    (sent_q),
+    .remaining (remaining),
+    .copy_sent (copy_sent),
+    .out_ready (out_ready)
 );

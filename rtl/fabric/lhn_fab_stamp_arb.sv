@@ -15,8 +15,10 @@ module lhn_fab_stamp_arb
     output logic                          grant_valid
 );
 
-  localparam int Levels = IndexWidth;
-  localparam int Leaves = 1 << Levels;
+  // Four candidates meet at each node, so 17 ports need three compare levels
+  localparam int Radix = 4;
+  localparam int Levels = (N > 1) ? ($clog2(N) + 1) / 2 : 1;
+  localparam int Leaves = 1 << (2 * Levels);
 
   logic                   node_valid  [Levels+1][Leaves];
   logic [STAMP_WIDTH-1:0] node_stamp  [Levels+1][Leaves];
@@ -24,10 +26,13 @@ module lhn_fab_stamp_arb
   logic [ IndexWidth-1:0] grant_index;
 
   // ---------------------------------------------------------------------------
-  // Comparison tree
+  // Tournament
   // ---------------------------------------------------------------------------
 
-  // The right input wins only when strictly older, so equal stamps go to the lower index
+  // Every pair in a node is compared at once. The higher candidate beats the
+  // lower only when strictly older, so equal stamps go to the lower index. A
+  // node whose stamps span more than half the stamp range can have no winner,
+  // and then takes its lowest valid candidate.
   always_comb begin
     for (int leaf = 0; leaf < Leaves; leaf++) begin
       node_valid[0][leaf] = (leaf < N) ? request[leaf] : 1'b0;
@@ -36,16 +41,41 @@ module lhn_fab_stamp_arb
     end
     for (int level = 0; level < Levels; level++) begin
       for (int node = 0; node < Leaves; node++) begin
-        logic take_right;
-        if (node < (Leaves >> (level + 1))) begin
-          take_right = node_valid[level][2*node+1] &&
-              (!node_valid[level][2*node] ||
-               stamp_older(node_stamp[level][2*node+1], node_stamp[level][2*node]));
-          node_valid[level+1][node] = node_valid[level][2*node] || node_valid[level][2*node+1];
-          node_stamp[level+1][node] = take_right ? node_stamp[level][2*node+1]
-                                                 : node_stamp[level][2*node];
-          node_index[level+1][node] = take_right ? node_index[level][2*node+1]
-                                                 : node_index[level][2*node];
+        logic [Radix-1:0] valid;
+        logic [Radix-1:0] wins;
+        logic [Radix-1:0] lowest;
+        logic [Radix-1:0] select;
+        valid  = '0;
+        wins   = '0;
+        lowest = '0;
+        select = '0;
+        if (node < (Leaves >> (2 * (level + 1)))) begin
+          for (int slot = 0; slot < Radix; slot++) begin
+            valid[slot] = node_valid[level][Radix*node+slot];
+          end
+          for (int slot = 0; slot < Radix; slot++) begin
+            wins[slot] = valid[slot];
+            for (int other = 0; other < Radix; other++) begin
+              if (other < slot) begin
+                wins[slot] &= !valid[other] || stamp_older(node_stamp[level][Radix*node+slot],
+                                                           node_stamp[level][Radix*node+other]);
+              end else if (other > slot) begin
+                wins[slot] &= !valid[other] || !stamp_older(node_stamp[level][Radix*node+other],
+                                                            node_stamp[level][Radix*node+slot]);
+              end
+            end
+          end
+          lowest = valid & (~valid + 1'b1);
+          select = (wins != '0) ? wins : lowest;
+          node_valid[level+1][node] = valid != '0;
+          node_stamp[level+1][node] = '0;
+          node_index[level+1][node] = '0;
+          for (int slot = 0; slot < Radix; slot++) begin
+            node_stamp[level+1][node] |= node_stamp[level][Radix*node+slot]
+                                       & {STAMP_WIDTH{select[slot]}};
+            node_index[level+1][node] |= node_index[level][Radix*node+slot]
+                                       & {IndexWidth{select[slot]}};
+          end
         end else begin
           node_valid[level+1][node] = 1'b0;
           node_stamp[level+1][node] = '0;

@@ -61,11 +61,14 @@ module lhn_fabric
     input  logic     [ NUM_PORTS-1:0] port_fab_dato_ready
 );
 
-  // Slice-side queue depths of the outbound classes
+  // Slice-side queue depths and windows of the outbound classes. A taken
+  // entry stays one more cycle before it is removed, so each window holds one
+  // slot more than the entries it offers in steady flow.
   localparam int SnpQueueDepth = 2;
-  localparam int RspoQueueDepth = 2;
-  localparam int DatoQueueDepth = 4;
-  localparam int OutWindow = 2;
+  localparam int RspoQueueDepth = 3;
+  localparam int RspoWindow = 2;
+  localparam int DatoQueueDepth = 5;
+  localparam int DatoWindow = 3;
 
   logic [STAMP_WIDTH-1:0] stamp_q;
 
@@ -187,7 +190,7 @@ module lhn_fabric
       .WIDTH      ($bits(lhn_rspo_t)),
       .OUTPUTS    (NUM_PORTS),
       .QUEUE_DEPTH(RspoQueueDepth),
-      .WINDOW     (OutWindow)
+      .WINDOW     (RspoWindow)
   ) u_rspo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -216,7 +219,7 @@ module lhn_fabric
       .WIDTH      ($bits(lhn_dat_t)),
       .OUTPUTS    (NUM_PORTS),
       .QUEUE_DEPTH(DatoQueueDepth),
-      .WINDOW     (OutWindow)
+      .WINDOW     (DatoWindow)
   ) u_dato (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -13,6 +13,7 @@ module tb_fabric;
   localparam int CycleLimit = 200000;
   localparam int SliceEntries = 64;
   localparam int RequestIds = 32;
+  localparam int OrderDepth = 3;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -928,6 +929,39 @@ module tb_fabric;
     end
   endtask
 
+  // Every port queues several requests for one slice, interleaved with the
+  // other ports' requests, while the slice holds its ready low half the rounds
+  task automatic run_order_burst();
+    for (int round = 0; round < 20; round++) begin
+      int          order   [NUM_REQ_PORTS];
+      int          slice;
+      int unsigned send_at;
+      slice = urand(NUM_SLICES);
+      slice_order[slice].delete();
+      slc_req_on = (round % 2 == 0);
+      @(negedge clk);
+      send_at = cycle + 2;
+      for (int depth = 0; depth < OrderDepth; depth++) begin
+        for (int port = 0; port < NUM_REQ_PORTS; port++) begin
+          order[port] = port;
+        end
+        order.shuffle();
+        for (int index = 0; index < NUM_REQ_PORTS; index++) begin
+          new_request(order[index], slice, OP_EVICT, send_at);
+          if (chance(50)) begin
+            send_at++;
+          end
+        end
+      end
+      repeat (OrderDepth * NUM_REQ_PORTS + 4) @(posedge clk);
+      slc_req_on = 1'b1;
+      while (slice_order[slice].size() < OrderDepth * NUM_REQ_PORTS) begin
+        @(posedge clk);
+      end
+      drain();
+    end
+  endtask
+
   // Each class in turn is stopped at its sink while the others run
   task automatic run_independence();
     string names[CLASS_COUNT] = '{"REQ", "RSP in", "DAT in", "SNP", "RSP out", "DAT out"};
@@ -1029,6 +1063,12 @@ module tb_fabric;
         snoop_percent      = 0;
         background_percent = 0;
         run_order();
+      end
+      "order_burst": begin
+        req_percent        = 0;
+        snoop_percent      = 0;
+        background_percent = 0;
+        run_order_burst();
       end
       "snoop": begin
         req_percent        = 0;
