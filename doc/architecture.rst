@@ -404,10 +404,11 @@ The I/O port is port 16. It has no presence bit and caches nothing. It
 splits each AXI4 burst into line requests (READ_ONCE, WR_UNIQUE_FULL or
 WR_UNIQUE_PTL) and issues them through the fabric like any port, with txn_ids
 0 to 63 naming its 64 line slots. A read table and a write table of 64
-transactions each hold the AXI state. The write table keeps each burst's
-descriptor in a RAM, from which the W engine, taking bursts in AW order,
-fetches it ahead into a three-entry stage. A burst accepted while the RAM
-holds none waiting goes straight to the stage. Write strobes are collected per line
+transactions each hold the AXI state. The descriptor of each burst waits in
+a RAM queue for each unit that takes bursts in acceptance order (the W
+engine, the read splitter and the R engine). Each queue fetches ahead into a
+three-entry stage, and a burst accepted while its RAM holds none waiting goes
+straight to the stage. Write strobes are collected per line
 in the line slot before the request is issued. A write transaction waits
 until every line of the previous write with the same AWID has completed,
 and its B response follows its own last line. Read data is buffered per line

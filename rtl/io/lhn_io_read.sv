@@ -46,7 +46,6 @@ module lhn_io_read
   localparam int OutCountWidth = $clog2(OutDepth + 1);
 
   // Transaction table
-  lhn_io_burst_t                           table_q        [TableDepth];
   logic          [      IO_SLOT_WIDTH-1:0] table_base_q   [TableDepth];
   logic          [       PointerWidth-1:0] accept_ptr_q;
   logic          [       PointerWidth-1:0] split_ptr_q;
@@ -125,9 +124,6 @@ module lhn_io_read
   assign bad_burst_addr = io_hn_ar.addr;
 
   always_ff @(posedge clk) begin
-    if (ar_take) begin
-      table_q[accept_ptr_q[IO_TABLE_WIDTH-1:0]] <= ar_burst;
-    end
     if (split_alloc && (split_line_q == '0)) begin
       table_base_q[split_ptr_q[IO_TABLE_WIDTH-1:0]] <= head_q[IO_SLOT_WIDTH-1:0];
     end
@@ -138,8 +134,21 @@ module lhn_io_read
   // ---------------------------------------------------------------------------
 
   // One line slot per cycle, in address order, for the oldest burst not yet split
-  assign split_valid = split_ptr_q != accept_ptr_q;
-  assign split_burst = table_q[split_ptr_q[IO_TABLE_WIDTH-1:0]];
+  // The splitter and the R engine each take bursts in acceptance order, so
+  // each has its own RAM queue of descriptors
+  lhn_io_desc_queue #(
+      .WIDTH($bits(lhn_io_burst_t)),
+      .DEPTH(TableDepth)
+  ) u_split_desc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_take),
+      .in_data  (ar_burst),
+      .out_valid(split_valid),
+      .out_data (split_burst),
+      .out_ready(split_last)
+  );
+
   assign used        = head_q - tail_q;
   assign split_skip  = split_valid && split_burst.bad;
   assign split_alloc = split_valid && !split_burst.bad && (used != RingWidth'(IO_SLOTS));
@@ -253,8 +262,19 @@ module lhn_io_read
 
   // Beats go out in the order the transactions were accepted, which keeps AXI
   // order per ID. A slot frees once no later beat of its burst reads it.
-  assign r_valid = r_ptr_q != accept_ptr_q;
-  assign r_burst = table_q[r_ptr_q[IO_TABLE_WIDTH-1:0]];
+  lhn_io_desc_queue #(
+      .WIDTH($bits(lhn_io_burst_t)),
+      .DEPTH(TableDepth)
+  ) u_r_desc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_take),
+      .in_data  (ar_burst),
+      .out_valid(r_valid),
+      .out_data (r_burst),
+      .out_ready(r_issue && r_last)
+  );
+
   assign r_addr = r_started_q ? r_addr_q : r_burst.addr;
   assign r_index = IO_LINE_COUNT_WIDTH'(r_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH] - r_burst.first_line);
   assign r_slot = table_base_q[r_ptr_q[IO_TABLE_WIDTH-1:0]] + IO_SLOT_WIDTH'(r_index);

@@ -59,8 +59,6 @@ module lhn_io_write
   localparam int DatDepth = 4;
   localparam int DatCountWidth = $clog2(DatDepth + 1);
   localparam int GrantDepth = IO_SLOTS;
-  localparam int StageDepth = 3;
-  localparam int StageCountWidth = $clog2(StageDepth + 1);
 
   typedef struct packed {
     logic [IO_SLOT_WIDTH-1:0] slot;
@@ -68,91 +66,80 @@ module lhn_io_write
   } grant_t;
 
   // Transaction table
-  logic          [  IO_LINE_COUNT_WIDTH-1:0] table_lines_q       [TableDepth];
-  logic          [         AXI_ID_WIDTH-1:0] table_id_q          [TableDepth];
-  logic          [           TableDepth-1:0] table_wdone_q;
-  logic          [           TableDepth-1:0] table_err_q;
-  logic          [  IO_LINE_COUNT_WIDTH-1:0] table_done_q        [TableDepth];
-  logic          [           TableDepth-1:0] table_complete;
-  logic          [         PointerWidth-1:0] accept_ptr_q;
-  logic          [         PointerWidth-1:0] w_ptr_q;
-  logic          [         PointerWidth-1:0] b_ptr_q;
-  logic                                      table_full;
-  logic                                      aw_take;
-  logic                                      b_done;
-  logic          [         PointerWidth-1:0] writes_open_q;
-  lhn_io_burst_t                             aw_burst;
-
-  // Burst descriptors
-  logic          [         PointerWidth-1:0] fetch_ptr_q;
-  logic                                      desc_bypass;
-  logic                                      desc_read;
-  logic                                      desc_read_pending_q;
-  logic          [$bits(lhn_io_burst_t)-1:0] desc_read_data;
-  logic                                      stage_push;
-  lhn_io_burst_t                             stage_in;
-  logic          [$bits(lhn_io_burst_t)-1:0] stage_out;
-  logic          [      StageCountWidth-1:0] stage_count;
+  logic          [IO_LINE_COUNT_WIDTH-1:0] table_lines_q     [TableDepth];
+  logic          [       AXI_ID_WIDTH-1:0] table_id_q        [TableDepth];
+  logic          [         TableDepth-1:0] table_wdone_q;
+  logic          [         TableDepth-1:0] table_err_q;
+  logic          [IO_LINE_COUNT_WIDTH-1:0] table_done_q      [TableDepth];
+  logic          [         TableDepth-1:0] table_complete;
+  logic          [       PointerWidth-1:0] accept_ptr_q;
+  logic          [       PointerWidth-1:0] w_ptr_q;
+  logic          [       PointerWidth-1:0] b_ptr_q;
+  logic                                    table_full;
+  logic                                    aw_take;
+  logic                                    b_done;
+  logic          [       PointerWidth-1:0] writes_open_q;
+  lhn_io_burst_t                           aw_burst;
 
   // W engine
-  lhn_io_burst_t                             w_burst;
-  logic                                      w_valid;
-  logic                                      w_started_q;
-  logic          [             PA_WIDTH-1:0] w_addr_q;
-  logic          [             PA_WIDTH-1:0] w_addr;
-  logic          [                      7:0] w_beat_q;
-  logic          [        IO_SLOT_WIDTH-1:0] w_base_q;
-  logic          [        IO_SLOT_WIDTH-1:0] w_slot_q;
-  logic          [        IO_SLOT_WIDTH-1:0] w_slot;
-  logic          [  IO_LINE_COUNT_WIDTH-1:0] w_index;
-  logic                                      w_new_line;
-  logic          [            RingWidth-1:0] w_alloc_count;
-  logic                                      w_space;
-  logic                                      w_take;
-  logic                                      w_last;
-  logic          [       AXI_STRB_WIDTH-1:0] w_strb;
-  logic          [             IO_SLOTS-1:0] w_alloc_mask;
-  logic          [             IO_SLOTS-1:0] w_ready_mask;
-  logic                                      unused_write;
+  lhn_io_burst_t                           w_burst;
+  logic                                    w_valid;
+  logic                                    w_started_q;
+  logic          [           PA_WIDTH-1:0] w_addr_q;
+  logic          [           PA_WIDTH-1:0] w_addr;
+  logic          [                    7:0] w_beat_q;
+  logic          [      IO_SLOT_WIDTH-1:0] w_base_q;
+  logic          [      IO_SLOT_WIDTH-1:0] w_slot_q;
+  logic          [      IO_SLOT_WIDTH-1:0] w_slot;
+  logic          [IO_LINE_COUNT_WIDTH-1:0] w_index;
+  logic                                    w_new_line;
+  logic          [          RingWidth-1:0] w_alloc_count;
+  logic                                    w_space;
+  logic                                    w_take;
+  logic                                    w_last;
+  logic          [     AXI_STRB_WIDTH-1:0] w_strb;
+  logic          [           IO_SLOTS-1:0] w_alloc_mask;
+  logic          [           IO_SLOTS-1:0] w_ready_mask;
+  logic                                    unused_write;
 
   // Line slots
-  logic          [            RingWidth-1:0] head_q;
-  logic          [            RingWidth-1:0] issue_q;
-  logic          [            RingWidth-1:0] tail_q;
-  logic          [            RingWidth-1:0] used;
-  logic          [      LINE_ADDR_WIDTH-1:0] slot_line_q         [  IO_SLOTS];
-  logic          [       IO_TABLE_WIDTH-1:0] slot_txn_q          [  IO_SLOTS];
-  logic          [        LineStrbWidth-1:0] slot_strb_q         [  IO_SLOTS];
-  logic          [             IO_SLOTS-1:0] slot_ready_q;
-  logic          [             IO_SLOTS-1:0] slot_done_q;
-  logic          [        IO_SLOT_WIDTH-1:0] issue_slot;
-  logic          [       IO_TABLE_WIDTH-1:0] issue_txn;
-  logic                                      issue_blocked;
-  logic                                      issue_go;
-  logic                                      issue_skip;
-  logic                                      tail_free;
+  logic          [          RingWidth-1:0] head_q;
+  logic          [          RingWidth-1:0] issue_q;
+  logic          [          RingWidth-1:0] tail_q;
+  logic          [          RingWidth-1:0] used;
+  logic          [    LINE_ADDR_WIDTH-1:0] slot_line_q       [  IO_SLOTS];
+  logic          [     IO_TABLE_WIDTH-1:0] slot_txn_q        [  IO_SLOTS];
+  logic          [      LineStrbWidth-1:0] slot_strb_q       [  IO_SLOTS];
+  logic          [           IO_SLOTS-1:0] slot_ready_q;
+  logic          [           IO_SLOTS-1:0] slot_done_q;
+  logic          [      IO_SLOT_WIDTH-1:0] issue_slot;
+  logic          [     IO_TABLE_WIDTH-1:0] issue_txn;
+  logic                                    issue_blocked;
+  logic                                    issue_go;
+  logic                                    issue_skip;
+  logic                                    tail_free;
 
   // Data to the home
-  logic                                      grant_valid;
-  grant_t                                    grant_in;
-  logic          [       $bits(grant_t)-1:0] grant_out;
-  grant_t                                    grant_head;
-  logic                                      send_beat_q;
-  logic                                      send_issue;
-  logic                                      send_pipe_valid_q;
-  logic          [           HTID_WIDTH-1:0] send_pipe_htid_q;
-  logic                                      send_pipe_beat_q;
-  logic          [             BE_WIDTH-1:0] send_pipe_be_q;
-  logic          [           DATA_WIDTH-1:0] ram_read_data;
-  lhn_dat_t                                  dat_in;
-  logic          [     $bits(lhn_dat_t)-1:0] dat_fifo_out;
-  logic          [        DatCountWidth-1:0] dat_fifo_count;
+  logic                                    grant_valid;
+  grant_t                                  grant_in;
+  logic          [     $bits(grant_t)-1:0] grant_out;
+  grant_t                                  grant_head;
+  logic                                    send_beat_q;
+  logic                                    send_issue;
+  logic                                    send_pipe_valid_q;
+  logic          [         HTID_WIDTH-1:0] send_pipe_htid_q;
+  logic                                    send_pipe_beat_q;
+  logic          [           BE_WIDTH-1:0] send_pipe_be_q;
+  logic          [         DATA_WIDTH-1:0] ram_read_data;
+  lhn_dat_t                                dat_in;
+  logic          [   $bits(lhn_dat_t)-1:0] dat_fifo_out;
+  logic          [      DatCountWidth-1:0] dat_fifo_count;
 
   // B channel
-  logic                                      b_valid;
-  lhn_axi_b_t                                b_in;
-  logic                                      b_ready;
-  logic          [   $bits(lhn_axi_b_t)-1:0] b_out;
+  logic                                    b_valid;
+  lhn_axi_b_t                              b_in;
+  logic                                    b_ready;
+  logic          [ $bits(lhn_axi_b_t)-1:0] b_out;
 
   // Library cell outputs that the write path does not need are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -189,63 +176,20 @@ module lhn_io_write
   // Burst descriptors
   // ---------------------------------------------------------------------------
 
-  // The W engine takes bursts in acceptance order, so their descriptors wait in
-  // a RAM and are fetched ahead into a small stage. A burst accepted while
-  // nothing waits in the RAM goes straight to the stage, so the W engine sees
-  // it in the next cycle. Three stage entries let one fetch issue every cycle.
-  assign desc_bypass = aw_take && (fetch_ptr_q == accept_ptr_q) && !desc_read_pending_q
-                     && (stage_count < StageCountWidth'(StageDepth));
-  assign desc_read = (fetch_ptr_q != accept_ptr_q)
-                   && ((stage_count + StageCountWidth'(desc_read_pending_q))
-                       < StageCountWidth'(StageDepth));
-
-  lhn_ram_1r1w #(
+  // The W engine takes bursts in acceptance order, so their descriptors wait
+  // in a RAM queue rather than in the table
+  lhn_io_desc_queue #(
       .WIDTH($bits(lhn_io_burst_t)),
       .DEPTH(TableDepth)
   ) u_desc (
-      .clk          (clk),
-      .write_enable (aw_take && !desc_bypass),
-      .write_mask   (1'b1),
-      .write_address(accept_ptr_q[IO_TABLE_WIDTH-1:0]),
-      .write_data   (aw_burst),
-      .read_enable  (desc_read),
-      .read_address (fetch_ptr_q[IO_TABLE_WIDTH-1:0]),
-      .read_data    (desc_read_data)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_ptr_q         <= '0;
-      desc_read_pending_q <= 1'b0;
-    end else begin
-      if (desc_bypass || desc_read) begin
-        fetch_ptr_q <= fetch_ptr_q + 1'b1;
-      end
-      desc_read_pending_q <= desc_read;
-    end
-  end
-
-  assign stage_push = desc_bypass || desc_read_pending_q;
-  assign stage_in   = desc_read_pending_q ? lhn_io_burst_t'(desc_read_data) : aw_burst;
-
-  lhn_fifo #(
-      .WIDTH($bits(lhn_io_burst_t)),
-      .DEPTH(StageDepth)
-  ) u_stage (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (stage_push),
-      .in_ready (),
-      .in_data  (stage_in),
+      .in_valid (aw_take),
+      .in_data  (aw_burst),
       .out_valid(w_valid),
-      .out_ready(w_take && w_last),
-      .out_data (stage_out),
-      .count    (stage_count),
-      .full     (),
-      .empty    ()
+      .out_data (w_burst),
+      .out_ready(w_take && w_last)
   );
-
-  assign w_burst = lhn_io_burst_t'(stage_out);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -15,18 +15,13 @@ module lhn_io_write_chk
     input logic [  IO_TABLE_WIDTH:0] accept_ptr_q,
     input logic [  IO_TABLE_WIDTH:0] w_ptr_q,
     input logic [  IO_TABLE_WIDTH:0] b_ptr_q,
-    input logic [  IO_TABLE_WIDTH:0] fetch_ptr_q,
-    input logic                      desc_read_pending_q,
-    input logic                      stage_push,
-    input logic [               1:0] stage_count,
-    input logic                      w_valid,
     input logic [   IO_SLOT_WIDTH:0] head_q,
     input logic [   IO_SLOT_WIDTH:0] issue_q,
     input logic [   IO_SLOT_WIDTH:0] tail_q,
     input logic                      wr_req_valid,
     input logic                      wr_req_ready,
     input logic [IO_TABLE_WIDTH-1:0] issue_txn,
-    input logic [  AXI_ID_WIDTH-1:0] table_id           [IO_WRITES_MAX],
+    input logic [  AXI_ID_WIDTH-1:0] table_id      [IO_WRITES_MAX],
     input logic [ IO_WRITES_MAX-1:0] table_complete,
     input logic                      b_valid,
     input logic                      wrgo_valid,
@@ -44,21 +39,6 @@ module lhn_io_write_chk
   assert property (((accept_ptr_q - w_ptr_q) <= (accept_ptr_q - b_ptr_q))
                    && ((accept_ptr_q - b_ptr_q) <= (IO_TABLE_WIDTH + 1)'(IO_WRITES_MAX)))
   else $error("write table pointers out of order");
-
-  // Every fetched descriptor is in the stage or on its way from the RAM
-  a_fetch_order :
-  assert property (((accept_ptr_q - fetch_ptr_q) <= (accept_ptr_q - w_ptr_q))
-                   && ((IO_TABLE_WIDTH + 1)'(stage_count) + (IO_TABLE_WIDTH + 1)'(desc_read_pending_q)
-                       == (fetch_ptr_q - w_ptr_q)))
-  else $error("descriptor stage out of step with the write table pointers");
-
-  a_stage_room :
-  assert property (stage_push |-> stage_count < 2'd3)
-  else $error("descriptor pushed into a full stage");
-
-  a_w_valid :
-  assert property (w_valid == (stage_count != '0))
-  else $error("W engine valid disagrees with the descriptor stage");
 
   a_ring_order :
   assert property (((head_q - issue_q) <= (head_q - tail_q))
@@ -91,28 +71,23 @@ module lhn_io_write_chk
 endmodule
 
 bind lhn_io_write lhn_io_write_chk u_lhn_io_write_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .init_done          (init_done),
-    .hn_io_aw_ready     (hn_io_aw_ready),
-    .hn_io_w_ready      (hn_io_w_ready),
-    .accept_ptr_q       (accept_ptr_q),
-    .w_ptr_q            (w_ptr_q),
-    .b_ptr_q            (b_ptr_q),
-    .fetch_ptr_q        (fetch_ptr_q),
-    .desc_read_pending_q(desc_read_pending_q),
-    .stage_push         (stage_push),
-    .stage_count        (stage_count),
-    .w_valid            (w_valid),
-    .head_q             (head_q),
-    .issue_q            (issue_q),
-    .tail_q             (tail_q),
-    .wr_req_valid       (wr_req_valid),
-    .wr_req_ready       (wr_req_ready),
-    .issue_txn          (issue_txn),
-    .table_id           (table_id_q),
-    .table_complete     (table_complete),
-    .b_valid            (b_valid),
-    .wrgo_valid         (wrgo_valid),
-    .wrgo_ready         (wrgo_ready)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .init_done     (init_done),
+    .hn_io_aw_ready(hn_io_aw_ready),
+    .hn_io_w_ready (hn_io_w_ready),
+    .accept_ptr_q  (accept_ptr_q),
+    .w_ptr_q       (w_ptr_q),
+    .b_ptr_q       (b_ptr_q),
+    .head_q        (head_q),
+    .issue_q       (issue_q),
+    .tail_q        (tail_q),
+    .wr_req_valid  (wr_req_valid),
+    .wr_req_ready  (wr_req_ready),
+    .issue_txn     (issue_txn),
+    .table_id      (table_id_q),
+    .table_complete(table_complete),
+    .b_valid       (b_valid),
+    .wrgo_valid    (wrgo_valid),
+    .wrgo_ready    (wrgo_ready)
 );
