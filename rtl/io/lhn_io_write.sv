@@ -87,6 +87,7 @@ module lhn_io_write
   logic                                    w_started_q;
   logic          [           PA_WIDTH-1:0] w_addr_q;
   logic          [           PA_WIDTH-1:0] w_addr;
+  logic          [    LINE_ADDR_WIDTH-1:0] w_line_q;
   logic          [                    7:0] w_beat_q;
   logic          [      IO_SLOT_WIDTH-1:0] w_base_q;
   logic          [      IO_SLOT_WIDTH-1:0] w_slot_q;
@@ -229,11 +230,13 @@ module lhn_io_write
   assign w_addr = w_started_q ? w_addr_q : w_burst.addr;
   assign w_last = w_beat_q == w_burst.len;
   assign w_index = IO_LINE_COUNT_WIDTH'(w_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH] - w_burst.first_line);
+
+  // The line of the previous beat stands for the line of the current slot,
+  // so the slot table is not read on the way to WREADY
   assign w_new_line = !w_burst.bad
                     && (!w_started_q
                         || ((w_burst.burst == AXI_BURST_INCR)
-                            && (w_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH]
-                                != slot_line_q[w_slot_q])));
+                            && (w_addr_q[PA_WIDTH-1:LINE_OFFSET_WIDTH] != w_line_q)));
   assign w_alloc_count = !w_new_line ? '0
                        : (w_burst.burst == AXI_BURST_INCR) ? RingWidth'(1)
                        : RingWidth'(w_burst.lines);
@@ -286,6 +289,7 @@ module lhn_io_write
   always_ff @(posedge clk) begin
     if (w_take) begin
       w_addr_q <= next_beat_addr(w_burst.burst, w_burst.len, w_burst.size, w_addr);
+      w_line_q <= w_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH];
       w_slot_q <= w_slot;
       if (!w_started_q) begin
         w_base_q <= head_q[IO_SLOT_WIDTH-1:0];

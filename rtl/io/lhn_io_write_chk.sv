@@ -7,25 +7,31 @@ module lhn_io_write_chk
   import lhn_pkg::*;
   import lhn_io_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      init_done,
-    input logic                      hn_io_aw_ready,
-    input logic                      hn_io_w_ready,
-    input logic [  IO_TABLE_WIDTH:0] accept_ptr_q,
-    input logic [  IO_TABLE_WIDTH:0] w_ptr_q,
-    input logic [  IO_TABLE_WIDTH:0] b_ptr_q,
-    input logic [   IO_SLOT_WIDTH:0] head_q,
-    input logic [   IO_SLOT_WIDTH:0] issue_q,
-    input logic [   IO_SLOT_WIDTH:0] tail_q,
-    input logic                      wr_req_valid,
-    input logic                      wr_req_ready,
-    input logic [IO_TABLE_WIDTH-1:0] issue_txn,
-    input logic [  AXI_ID_WIDTH-1:0] table_id      [IO_WRITES_MAX],
-    input logic [ IO_WRITES_MAX-1:0] table_complete,
-    input logic                      b_valid,
-    input logic                      wrgo_valid,
-    input logic                      wrgo_ready
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       init_done,
+    input logic                       hn_io_aw_ready,
+    input logic                       hn_io_w_ready,
+    input logic [   IO_TABLE_WIDTH:0] accept_ptr_q,
+    input logic [   IO_TABLE_WIDTH:0] w_ptr_q,
+    input logic [   IO_TABLE_WIDTH:0] b_ptr_q,
+    input logic [    IO_SLOT_WIDTH:0] head_q,
+    input logic [    IO_SLOT_WIDTH:0] issue_q,
+    input logic [    IO_SLOT_WIDTH:0] tail_q,
+    input logic                       wr_req_valid,
+    input logic                       wr_req_ready,
+    input logic [ IO_TABLE_WIDTH-1:0] issue_txn,
+    input logic [   AXI_ID_WIDTH-1:0] table_id      [IO_WRITES_MAX],
+    input logic [  IO_WRITES_MAX-1:0] table_complete,
+    input logic                       b_valid,
+    input logic                       wrgo_valid,
+    input logic                       wrgo_ready,
+    input logic                       w_valid,
+    input logic                       w_started_q,
+    input logic                       w_incr,
+    input logic                       w_bad,
+    input logic [LINE_ADDR_WIDTH-1:0] w_line_q,
+    input logic [LINE_ADDR_WIDTH-1:0] w_slot_line
 );
 
   default clocking @(posedge clk);
@@ -64,6 +70,11 @@ module lhn_io_write_chk
     else $error("write line issued before older write %0d of its ID completed", entry);
   end
 
+  // The previous beat's line is the line of the slot that an increasing burst fills
+  a_w_line :
+  assert property (w_valid && w_started_q && w_incr && !w_bad |-> w_line_q == w_slot_line)
+  else $error("W engine line %0h differs from its slot's line %0h", w_line_q, w_slot_line);
+
   a_b_complete :
   assert property (b_valid |-> table_complete[b_ptr_q[IO_TABLE_WIDTH-1:0]])
   else $error("B offered for an incomplete write");
@@ -89,5 +100,11 @@ bind lhn_io_write lhn_io_write_chk u_lhn_io_write_chk (
     .table_complete(table_complete),
     .b_valid       (b_valid),
     .wrgo_valid    (wrgo_valid),
-    .wrgo_ready    (wrgo_ready)
+    .wrgo_ready    (wrgo_ready),
+    .w_valid       (w_valid),
+    .w_started_q   (w_started_q),
+    .w_incr        (w_burst.burst == AXI_BURST_INCR),
+    .w_bad         (w_burst.bad),
+    .w_line_q      (w_line_q),
+    .w_slot_line   (slot_line_q[w_slot_q])
 );
