@@ -26,6 +26,16 @@ module lhn_pipe_decode
   logic [      SF_WAYS-1:0] candidate_onehot;
   logic [ SF_WAY_WIDTH-1:0] candidate_way;
 
+  // Lowest set bit, from a prefix OR rather than a carry chain
+  function automatic logic [SF_WAYS-1:0] lowest_way(input logic [SF_WAYS-1:0] mask);
+    logic [SF_WAYS-1:0] below;
+    below = '0;
+    for (int way = 1; way < SF_WAYS; way++) begin
+      below[way] = below[way-1] || mask[way-1];
+    end
+    return mask & ~below;
+  endfunction
+
   assign sf_tag  = sf_tag_of(line_addr_p2);
   assign slc_tag = slc_tag_of(line_addr_p2);
 
@@ -97,16 +107,19 @@ module lhn_pipe_decode
 
   // A valid unlocked way from a pseudo-random start. Its line is registered
   // here and goes to the tracker's address CAM in P3 when P3 needs a victim.
-  // The choice stays one-hot, because it sits at the end of the P2 path.
+  // The choice stays one-hot, because it sits at the end of the P2 path. The
+  // first candidate at or above the start, else the first of all, is the way
+  // that a rotation to the start would pick, without the two shifters on the
+  // corrected state.
   always_comb begin
-    logic [SF_WAYS-1:0] rotated;
-    logic [SF_WAYS-1:0] first_rotated;
+    logic [SF_WAYS-1:0] from_start;
+    logic [SF_WAYS-1:0] upper_mask;
     logic [SF_TAG_WIDTH-1:0] candidate_tag;
 
+    from_start       = ~((SF_WAYS'(1) << random_way_p2) - 1'b1);
     candidate_mask   = sf_view_p2.valid & ~sf_view_p2.uncorrectable & ~sf_lock_p2;
-    rotated          = SF_WAYS'({candidate_mask, candidate_mask} >> random_way_p2);
-    first_rotated    = rotated & (~rotated + 1'b1);
-    candidate_onehot = SF_WAYS'(({first_rotated, first_rotated} << random_way_p2) >> SF_WAYS);
+    upper_mask       = candidate_mask & from_start;
+    candidate_onehot = (upper_mask != '0) ? lowest_way(upper_mask) : lowest_way(candidate_mask);
 
     candidate_way    = '0;
     candidate_tag    = '0;
