@@ -57,6 +57,14 @@ module lhn_atomic
     logic [DATA_WIDTH-1:0]   data;
   } align_t;
 
+  // Low half of the sum and of the comparison
+  typedef struct packed {
+    logic [HalfWidth-1:0] sum;
+    logic                 carry;
+    logic                 less;
+    logic                 equal;
+  } low_t;
+
   typedef struct packed {
     logic [ENTRY_WIDTH-1:0]    entry;
     logic [WORD_WIDTH-1:0]     old_value;
@@ -79,23 +87,34 @@ module lhn_atomic
   logic                         valid_p1;
   logic                         advance_p1;
   align_t                       align_p1;
-  logic    [    WORD_WIDTH-1:0] sum_p1;
-  logic                         less_p1;
-  logic                         equal_p1;
-  logic                         store_p1;
-  logic    [    WORD_WIDTH-1:0] value_p1;
-  logic    [    WORD_WIDTH-1:0] lane_p1;
-  result_t                      result_p1;
+  logic    [       HalfWidth:0] sum_low_p1;
+  low_t                         low_p1;
 
   logic                         valid_p2;
   logic                         advance_p2;
+  align_t                       align_p2;
+  low_t                         low_p2;
+  logic    [     HalfWidth-1:0] sum_high_p2;
+  logic                         less_high_p2;
+  logic                         equal_high_p2;
+  logic    [    WORD_WIDTH-1:0] sum_p2;
+  logic                         less_p2;
+  logic                         equal_p2;
+  logic                         store_p2;
+  logic    [    WORD_WIDTH-1:0] value_p2;
+  logic    [    WORD_WIDTH-1:0] lane_p2;
   result_t                      result_p2;
+
+  logic                         valid_p3;
+  logic                         advance_p3;
+  result_t                      result_p3;
 
   // ---------------------------------------------------------------------------
   // Handshake
   // ---------------------------------------------------------------------------
 
-  assign advance_p2           = !valid_p2 || trk_atomic_rsp_ready;
+  assign advance_p3           = !valid_p3 || trk_atomic_rsp_ready;
+  assign advance_p2           = !valid_p2 || advance_p3;
   assign advance_p1           = !valid_p1 || advance_p2;
   assign atomic_trk_req_ready = advance_p1;
   assign accept_p0            = trk_atomic_req_valid && advance_p1;
@@ -104,12 +123,16 @@ module lhn_atomic
     if (!rst_n) begin
       valid_p1 <= 1'b0;
       valid_p2 <= 1'b0;
+      valid_p3 <= 1'b0;
     end else begin
       if (advance_p1) begin
         valid_p1 <= trk_atomic_req_valid;
       end
       if (advance_p2) begin
         valid_p2 <= valid_p1;
+      end
+      if (advance_p3) begin
+        valid_p3 <= valid_p2;
       end
     end
   end
@@ -174,66 +197,96 @@ module lhn_atomic
   end
 
   // ---------------------------------------------------------------------------
-  // Arithmetic and merge
+  // Low half
   // ---------------------------------------------------------------------------
 
-  assign sum_p1   = align_p1.old_value[WORD_WIDTH-1:0] + align_p1.operand[WORD_WIDTH-1:0];
-  assign less_p1  = $signed(align_p1.old_value) < $signed(align_p1.operand);
-  assign equal_p1 = (align_p1.old_value == align_p1.operand);
+  // The 64-bit add and compare are split at bit 32 to fit the clock period
+  assign sum_low_p1 = {1'b0, align_p1.old_value[HalfWidth-1:0]} +
+                      {1'b0, align_p1.operand[HalfWidth-1:0]};
 
   always_comb begin
-    store_p1 = 1'b1;
-    case (align_p1.op)
-      ATOMIC_ADD:  value_p1 = sum_p1;
-      ATOMIC_AND:  value_p1 = align_p1.old_value[WORD_WIDTH-1:0] & align_p1.operand[WORD_WIDTH-1:0];
-      ATOMIC_OR:   value_p1 = align_p1.old_value[WORD_WIDTH-1:0] | align_p1.operand[WORD_WIDTH-1:0];
-      ATOMIC_XOR:  value_p1 = align_p1.old_value[WORD_WIDTH-1:0] ^ align_p1.operand[WORD_WIDTH-1:0];
+    low_p1       = '0;
+    low_p1.sum   = sum_low_p1[HalfWidth-1:0];
+    low_p1.carry = sum_low_p1[HalfWidth];
+    low_p1.less  = align_p1.old_value[HalfWidth-1:0] < align_p1.operand[HalfWidth-1:0];
+    low_p1.equal = align_p1.old_value[HalfWidth-1:0] == align_p1.operand[HalfWidth-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_p1 && advance_p2) begin
+      align_p2 <= align_p1;
+      low_p2   <= low_p1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // High half, operation and merge
+  // ---------------------------------------------------------------------------
+
+  assign sum_high_p2 = align_p2.old_value[WORD_WIDTH-1:HalfWidth] +
+                       align_p2.operand[WORD_WIDTH-1:HalfWidth] + HalfWidth'(low_p2.carry);
+  assign less_high_p2 = $signed(align_p2.old_value[CompareWidth-1:HalfWidth]) <
+                        $signed(align_p2.operand[CompareWidth-1:HalfWidth]);
+  assign equal_high_p2 = align_p2.old_value[CompareWidth-1:HalfWidth] ==
+                         align_p2.operand[CompareWidth-1:HalfWidth];
+
+  assign sum_p2   = {sum_high_p2, low_p2.sum};
+  assign less_p2  = less_high_p2 || (equal_high_p2 && low_p2.less);
+  assign equal_p2 = equal_high_p2 && low_p2.equal;
+
+  always_comb begin
+    store_p2 = 1'b1;
+    case (align_p2.op)
+      ATOMIC_ADD:  value_p2 = sum_p2;
+      ATOMIC_AND:  value_p2 = align_p2.old_value[WORD_WIDTH-1:0] & align_p2.operand[WORD_WIDTH-1:0];
+      ATOMIC_OR:   value_p2 = align_p2.old_value[WORD_WIDTH-1:0] | align_p2.operand[WORD_WIDTH-1:0];
+      ATOMIC_XOR:  value_p2 = align_p2.old_value[WORD_WIDTH-1:0] ^ align_p2.operand[WORD_WIDTH-1:0];
       ATOMIC_SMAX, ATOMIC_UMAX: begin
-        value_p1 = less_p1 ? align_p1.operand[WORD_WIDTH-1:0] : align_p1.old_value[WORD_WIDTH-1:0];
+        value_p2 = less_p2 ? align_p2.operand[WORD_WIDTH-1:0] : align_p2.old_value[WORD_WIDTH-1:0];
       end
       ATOMIC_SMIN, ATOMIC_UMIN: begin
-        value_p1 = less_p1 ? align_p1.old_value[WORD_WIDTH-1:0] : align_p1.operand[WORD_WIDTH-1:0];
+        value_p2 = less_p2 ? align_p2.old_value[WORD_WIDTH-1:0] : align_p2.operand[WORD_WIDTH-1:0];
       end
-      ATOMIC_SWAP: value_p1 = align_p1.operand[WORD_WIDTH-1:0];
+      ATOMIC_SWAP: value_p2 = align_p2.operand[WORD_WIDTH-1:0];
       ATOMIC_CAS: begin
-        value_p1 = equal_p1 ? align_p1.swap : align_p1.old_value[WORD_WIDTH-1:0];
-        store_p1 = equal_p1;
+        value_p2 = equal_p2 ? align_p2.swap : align_p2.old_value[WORD_WIDTH-1:0];
+        store_p2 = equal_p2;
       end
       default: begin
-        value_p1 = align_p1.old_value[WORD_WIDTH-1:0];
-        store_p1 = 1'b0;
+        value_p2 = align_p2.old_value[WORD_WIDTH-1:0];
+        store_p2 = 1'b0;
       end
     endcase
   end
 
   // A 32-bit result is copied into both halves so that the byte mask alone places it
-  assign lane_p1 = (align_p1.size == ATOMIC_SIZE_64) ? value_p1 : {2{value_p1[HalfWidth-1:0]}};
+  assign lane_p2 = (align_p2.size == ATOMIC_SIZE_64) ? value_p2 : {2{value_p2[HalfWidth-1:0]}};
 
   always_comb begin
-    result_p1            = '0;
-    result_p1.entry      = align_p1.entry;
-    result_p1.old_poison = align_p1.poison;
-    result_p1.new_be     = store_p1 ? align_p1.bytes : '0;
+    result_p2            = '0;
+    result_p2.entry      = align_p2.entry;
+    result_p2.old_poison = align_p2.poison;
+    result_p2.new_be     = store_p2 ? align_p2.bytes : '0;
 
-    if (align_p1.size == ATOMIC_SIZE_64) begin
-      result_p1.old_value = align_p1.old_value[WORD_WIDTH-1:0];
+    if (align_p2.size == ATOMIC_SIZE_64) begin
+      result_p2.old_value = align_p2.old_value[WORD_WIDTH-1:0];
     end else begin
-      result_p1.old_value = {{HalfWidth{1'b0}}, align_p1.old_value[HalfWidth-1:0]};
+      result_p2.old_value = {{HalfWidth{1'b0}}, align_p2.old_value[HalfWidth-1:0]};
     end
 
     for (int byte_index = 0; byte_index < BE_WIDTH; byte_index++) begin
-      result_p1.new_data[byte_index*8+:8] = align_p1.bytes[byte_index] ?
-          lane_p1[(byte_index%WordBytes)*8+:8] : align_p1.data[byte_index*8+:8];
+      result_p2.new_data[byte_index*8+:8] = align_p2.bytes[byte_index] ?
+          lane_p2[(byte_index%WordBytes)*8+:8] : align_p2.data[byte_index*8+:8];
     end
 
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-      result_p1.new_poison[word] = align_p1.poison && |result_p1.new_be[word*WordBytes+:WordBytes];
+      result_p2.new_poison[word] = align_p2.poison && |result_p2.new_be[word*WordBytes+:WordBytes];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_p1 && advance_p2) begin
-      result_p2 <= result_p1;
+    if (valid_p2 && advance_p3) begin
+      result_p3 <= result_p2;
     end
   end
 
@@ -241,12 +294,12 @@ module lhn_atomic
   // Results
   // ---------------------------------------------------------------------------
 
-  assign atomic_trk_rsp_valid      = valid_p2;
-  assign atomic_trk_rsp_entry      = result_p2.entry;
-  assign atomic_trk_rsp_old_data   = {{(DATA_WIDTH - WORD_WIDTH) {1'b0}}, result_p2.old_value};
-  assign atomic_trk_rsp_old_poison = result_p2.old_poison;
-  assign atomic_trk_rsp_new_data   = result_p2.new_data;
-  assign atomic_trk_rsp_new_be     = result_p2.new_be;
-  assign atomic_trk_rsp_new_poison = result_p2.new_poison;
+  assign atomic_trk_rsp_valid      = valid_p3;
+  assign atomic_trk_rsp_entry      = result_p3.entry;
+  assign atomic_trk_rsp_old_data   = {{(DATA_WIDTH - WORD_WIDTH) {1'b0}}, result_p3.old_value};
+  assign atomic_trk_rsp_old_poison = result_p3.old_poison;
+  assign atomic_trk_rsp_new_data   = result_p3.new_data;
+  assign atomic_trk_rsp_new_be     = result_p3.new_be;
+  assign atomic_trk_rsp_new_poison = result_p3.new_poison;
 
 endmodule

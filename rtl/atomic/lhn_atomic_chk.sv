@@ -32,7 +32,7 @@ module lhn_atomic_chk
   localparam int unsigned Depth = 4;
   localparam int unsigned PointerWidth = $clog2(Depth);
   localparam int unsigned CountWidth = $clog2(Depth + 1);
-  localparam int unsigned Stages = 2;
+  localparam int unsigned Stages = 3;
 
   typedef struct packed {
     logic [ENTRY_WIDTH-1:0] entry;
@@ -187,14 +187,15 @@ module lhn_atomic_chk
 
   a_ready :
   assert property (atomic_trk_req_ready == ((count_q < CountWidth'(Stages)) || trk_atomic_rsp_ready))
-  else $error("lhn_atomic ready does not follow its two-stage occupancy");
+  else $error("lhn_atomic ready does not follow its three-stage occupancy");
 
   a_latency :
-  assert property (push ##1 (!atomic_trk_rsp_valid || trk_atomic_rsp_ready) |=>
+  assert property (push ##1 (!atomic_trk_rsp_valid || trk_atomic_rsp_ready)
+                   ##1 (!atomic_trk_rsp_valid || trk_atomic_rsp_ready) |=>
                    atomic_trk_rsp_valid && (atomic_trk_rsp_entry == $past(
-      trk_atomic_req_entry, 2
+      trk_atomic_req_entry, 3
   )))
-  else $error("lhn_atomic result did not leave two cycles after its request");
+  else $error("lhn_atomic result did not leave three cycles after its request");
 
   a_rsp_has_request :
   assert property (atomic_trk_rsp_valid |-> (count_q != '0) && (atomic_trk_rsp_entry == head.entry))

@@ -15,6 +15,7 @@ module tb_atomic;
   localparam int StreamRequests = 400;
   localparam int ResetRequest = 2500;
   localparam int WatchdogCycles = 200000;
+  localparam int Stages = 3;
 
   typedef struct {
     logic [ENTRY_WIDTH-1:0]  entry;
@@ -422,7 +423,7 @@ module tb_atomic;
     end
     cycle++;
 
-    if (req_ready !== ((pending.size() < 2) || rsp_ready)) begin
+    if (req_ready !== ((pending.size() < Stages) || rsp_ready)) begin
       fail($sformatf(
            "ready %b with %0d in flight and result ready %b", req_ready, pending.size(), rsp_ready
            ));
@@ -434,7 +435,7 @@ module tb_atomic;
         check_result(pending[0]);
         if (rsp_ready) begin
           expected = pending.pop_front();
-          if (stall_cycles == expected.stalls_at_accept && cycle - expected.accept_cycle != 2) begin
+          if (stall_cycles == expected.stalls_at_accept && cycle - expected.accept_cycle != longint'(Stages)) begin
             fail($sformatf(
                  "%s: left after %0d cycles without a stall",
                  describe(
@@ -525,7 +526,7 @@ module tb_atomic;
     end
     drain();
 
-    // Full rate: one result a cycle, two cycles after its request
+    // Full rate: one result a cycle, three cycles after its request
     for (int index = 0; index < StreamRequests; index++) begin
       stimulus.push_back(random_request());
     end
