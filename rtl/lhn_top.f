@@ -7,6 +7,7 @@ rtl/pkg/lhn_pkg.sv
 -f rtl/tracker/tracker.f
 -f rtl/pipe/pipe.f
 -f rtl/snoop/snoop.f
+-f rtl/atomic/atomic.f
 -f rtl/data/data.f
 -f rtl/mem/mem.f
 -f rtl/slice/slice.f

@@ -6,6 +6,7 @@
 -f rtl/tracker/tracker_chk.f
 -f rtl/pipe/pipe_chk.f
 -f rtl/snoop/snoop_chk.f
+-f rtl/atomic/atomic_chk.f
 -f rtl/data/data_chk.f
 -f rtl/mem/mem_chk.f
 -f rtl/slice/slice_chk.f

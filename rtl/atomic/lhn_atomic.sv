@@ -225,13 +225,16 @@ module lhn_atomic
 
   assign sum_high_p2 = align_p2.old_value[WORD_WIDTH-1:HalfWidth] +
                        align_p2.operand[WORD_WIDTH-1:HalfWidth] + HalfWidth'(low_p2.carry);
-  assign less_high_p2 = $signed(align_p2.old_value[CompareWidth-1:HalfWidth]) <
-                        $signed(align_p2.operand[CompareWidth-1:HalfWidth]);
+  assign less_high_p2 = $signed(
+      align_p2.old_value[CompareWidth-1:HalfWidth]
+  ) < $signed(
+      align_p2.operand[CompareWidth-1:HalfWidth]
+  );
   assign equal_high_p2 = align_p2.old_value[CompareWidth-1:HalfWidth] ==
                          align_p2.operand[CompareWidth-1:HalfWidth];
 
-  assign sum_p2   = {sum_high_p2, low_p2.sum};
-  assign less_p2  = less_high_p2 || (equal_high_p2 && low_p2.less);
+  assign sum_p2 = {sum_high_p2, low_p2.sum};
+  assign less_p2 = less_high_p2 || (equal_high_p2 && low_p2.less);
   assign equal_p2 = equal_high_p2 && low_p2.equal;
 
   always_comb begin

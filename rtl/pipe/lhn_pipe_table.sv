@@ -200,32 +200,60 @@ module lhn_pipe_table
         end
       end
 
-      // Partial writes and atomics
-      OP_WR_UNIQUE_PTL, OP_ATOMIC: begin
+      // Partial writes
+      OP_WR_UNIQUE_PTL: begin
         lookup_row.resp = RESP_WR_GO;
         lookup_row.slc  = SLC_FILL_DIRTY;
         case (sf_state)
           SF_I: begin
-            // W1, A1
+            // W1
             lookup_row.data = DATA_BASE;
           end
           SF_S: begin
-            // W2, A2
+            // W2
             lookup_row.snoop = SNOOP_INV_ALL;
             lookup_row.data  = DATA_BASE;
             lookup_row.sf    = SF_INVALIDATE;
           end
           SF_O: begin
-            // W3, A3
+            // W3
             lookup_row.snoop = SNOOP_INV_DATA_ALL;
             lookup_row.data  = DATA_SNOOP;
             lookup_row.sf    = SF_INVALIDATE;
           end
           SF_U: begin
-            // W4, A4: the base read runs beside INV_DATA, and u's data replaces it
+            // W4: the base read runs beside INV_DATA, and u's data replaces it
             lookup_row.snoop = SNOOP_INV_DATA_ALL;
             lookup_row.data  = DATA_BASE;
             lookup_row.sf    = SF_INVALIDATE;
+          end
+        endcase
+      end
+
+      // Atomics
+      OP_ATOMIC: begin
+        lookup_row.resp = RESP_WR_GO;
+        case (sf_state)
+          SF_I: begin
+            // A1
+            lookup_row.data = DATA_BASE;
+            lookup_row.slc  = SLC_FILL_DIRTY;
+          end
+          SF_S: begin
+            // A2
+            lookup_row.snoop = SNOOP_INV_ALL;
+            lookup_row.data  = DATA_BASE;
+            lookup_row.sf    = SF_INVALIDATE;
+            lookup_row.slc   = SLC_FILL_DIRTY;
+          end
+          default: begin
+            // A3, A4: the owner's answer decides the base, so the SLC way and any base
+            // read wait for the completion pass
+            lookup_row.snoop    = SNOOP_INV_DATA_ALL;
+            lookup_row.data     = DATA_SNOOP;
+            lookup_row.sf       = SF_INVALIDATE;
+            lookup_row.slc      = SLC_HOLD;
+            lookup_row.complete = COMPLETE_YES;
           end
         endcase
       end
@@ -357,6 +385,14 @@ module lhn_pipe_table
       OP_READ_ONCE: begin
         if (snoop.protocol_err) begin
           complete_row.sf = SF_FOLLOW_HOLDER;
+        end
+      end
+
+      // A3, A4: owner data, else the SLC copy or memory, then the write
+      OP_ATOMIC: begin
+        complete_row.slc = SLC_FILL_DIRTY;
+        if (!snoop.any_data) begin
+          complete_row.data = DATA_BASE;
         end
       end
 

@@ -140,6 +140,23 @@ module lhn_slice
   lhn_dat_t                   fwd_dout;
   logic                       dout_fwd_ready;
 
+  logic                       trk_atomic_req_valid;
+  logic                       atomic_trk_req_ready;
+  logic [ENTRY_WIDTH-1:0]     trk_atomic_req_entry;
+  lhn_atomic_op_e             trk_atomic_req_op;
+  lhn_atomic_size_e           trk_atomic_req_size;
+  logic [$clog2(BE_WIDTH)-1:0] trk_atomic_req_offset;
+  lhn_buf_beat_t              trk_atomic_req_beat;
+  logic [2*WORD_WIDTH-1:0]    trk_atomic_req_operand;
+  logic                       atomic_trk_rsp_valid;
+  logic                       trk_atomic_rsp_ready;
+  logic [ENTRY_WIDTH-1:0]     atomic_trk_rsp_entry;
+  logic [DATA_WIDTH-1:0]      atomic_trk_rsp_old_data;
+  logic                       atomic_trk_rsp_old_poison;
+  logic [DATA_WIDTH-1:0]      atomic_trk_rsp_new_data;
+  logic [BE_WIDTH-1:0]        atomic_trk_rsp_new_be;
+  logic [WORDS_PER_BEAT-1:0]  atomic_trk_rsp_new_poison;
+
   logic                       pipe_init_done;
   logic                       pipe_inj_done;
   logic                       da_inj_done;
@@ -228,7 +245,48 @@ module lhn_slice
     .mem_trk_rd_done_entry (mem_trk_rd_done_entry),
     .mem_trk_rd_done_err   (mem_trk_rd_done_err),
     .mem_trk_wbb_freed     (mem_trk_wbb_freed),
+    .trk_atomic_req_valid     (trk_atomic_req_valid),
+    .atomic_trk_req_ready     (atomic_trk_req_ready),
+    .trk_atomic_req_entry     (trk_atomic_req_entry),
+    .trk_atomic_req_op        (trk_atomic_req_op),
+    .trk_atomic_req_size      (trk_atomic_req_size),
+    .trk_atomic_req_offset    (trk_atomic_req_offset),
+    .trk_atomic_req_beat      (trk_atomic_req_beat),
+    .trk_atomic_req_operand   (trk_atomic_req_operand),
+    .atomic_trk_rsp_valid     (atomic_trk_rsp_valid),
+    .trk_atomic_rsp_ready     (trk_atomic_rsp_ready),
+    .atomic_trk_rsp_entry     (atomic_trk_rsp_entry),
+    .atomic_trk_rsp_old_data  (atomic_trk_rsp_old_data),
+    .atomic_trk_rsp_old_poison(atomic_trk_rsp_old_poison),
+    .atomic_trk_rsp_new_data  (atomic_trk_rsp_new_data),
+    .atomic_trk_rsp_new_be    (atomic_trk_rsp_new_be),
+    .atomic_trk_rsp_new_poison(atomic_trk_rsp_new_poison),
     .trk_cfg_event         (slc_cfg_event[SLICE_EVT_PROTO])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Atomics unit
+  // ---------------------------------------------------------------------------
+
+  lhn_atomic u_atomic (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .trk_atomic_req_valid     (trk_atomic_req_valid),
+    .atomic_trk_req_ready     (atomic_trk_req_ready),
+    .trk_atomic_req_entry     (trk_atomic_req_entry),
+    .trk_atomic_req_op        (trk_atomic_req_op),
+    .trk_atomic_req_size      (trk_atomic_req_size),
+    .trk_atomic_req_offset    (trk_atomic_req_offset),
+    .trk_atomic_req_beat      (trk_atomic_req_beat),
+    .trk_atomic_req_operand   (trk_atomic_req_operand),
+    .atomic_trk_rsp_valid     (atomic_trk_rsp_valid),
+    .trk_atomic_rsp_ready     (trk_atomic_rsp_ready),
+    .atomic_trk_rsp_entry     (atomic_trk_rsp_entry),
+    .atomic_trk_rsp_old_data  (atomic_trk_rsp_old_data),
+    .atomic_trk_rsp_old_poison(atomic_trk_rsp_old_poison),
+    .atomic_trk_rsp_new_data  (atomic_trk_rsp_new_data),
+    .atomic_trk_rsp_new_be    (atomic_trk_rsp_new_be),
+    .atomic_trk_rsp_new_poison(atomic_trk_rsp_new_poison)
   );
 
   // ---------------------------------------------------------------------------

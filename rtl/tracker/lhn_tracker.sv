@@ -85,6 +85,24 @@ module lhn_tracker
     input  logic                          mem_trk_rd_done_err,
     input  logic                          mem_trk_wbb_freed,
 
+    // Atomics unit
+    output logic                                    trk_atomic_req_valid,
+    input  logic                                    atomic_trk_req_ready,
+    output logic             [     ENTRY_WIDTH-1:0] trk_atomic_req_entry,
+    output lhn_atomic_op_e                          trk_atomic_req_op,
+    output lhn_atomic_size_e                        trk_atomic_req_size,
+    output logic             [$clog2(BE_WIDTH)-1:0] trk_atomic_req_offset,
+    output lhn_buf_beat_t                           trk_atomic_req_beat,
+    output logic             [    2*WORD_WIDTH-1:0] trk_atomic_req_operand,
+    input  logic                                    atomic_trk_rsp_valid,
+    output logic                                    trk_atomic_rsp_ready,
+    input  logic             [     ENTRY_WIDTH-1:0] atomic_trk_rsp_entry,
+    input  logic             [      DATA_WIDTH-1:0] atomic_trk_rsp_old_data,
+    input  logic                                    atomic_trk_rsp_old_poison,
+    input  logic             [      DATA_WIDTH-1:0] atomic_trk_rsp_new_data,
+    input  logic             [        BE_WIDTH-1:0] atomic_trk_rsp_new_be,
+    input  logic             [  WORDS_PER_BEAT-1:0] atomic_trk_rsp_new_poison,
+
     // Protocol errors
     output lhn_ras_event_t trk_cfg_event
 );
@@ -99,6 +117,10 @@ module lhn_tracker
   logic              [    NUM_ENTRIES-1:0]                  free_now;
   logic              [    NUM_ENTRIES-1:0]                  wake_en;
   logic              [    NUM_ENTRIES-1:0]                  atomic_entry;
+  logic              [    NUM_ENTRIES-1:0]                  atomic_beat;
+  logic              [    NUM_ENTRIES-1:0]                  atomic_take;
+  logic                                                     atomic_done;
+  logic                                                     unused_atomic_fields;
   logic              [    NUM_ENTRIES-1:0]                  expect_write;
   logic              [    NUM_ENTRIES-1:0]                  expect_snoop;
   logic              [    NUM_ENTRIES-1:0]                  snoop_error;
@@ -154,9 +176,12 @@ module lhn_tracker
   logic              [    ENTRY_WIDTH-1:0]                  beat_entry;
   lhn_buf_mode_e                                            beat_mode;
   logic                                                     beat_operand;
+  logic                                                     beat_atomic;
+  logic                                                     beat_old_poison;
   logic                                                     read_valid;
   logic              [    ENTRY_WIDTH-1:0]                  read_entry;
   logic                                                     read_beat;
+  logic                                                     read_line;
   logic                                                     read_operand;
   lhn_buf_beat_t                                            read_data;
   logic              [  OPERAND_WIDTH-1:0]                  read_operand_data;
@@ -220,11 +245,14 @@ module lhn_tracker
         .beat_entry       (beat_entry),
         .beat_mode        (beat_mode),
         .beat_operand     (beat_operand),
+        .beat_atomic      (beat_atomic),
+        .beat_old_poison  (beat_old_poison),
         .rsp_sent         (rsp_sent[index]),
         .dout_take        (dout_take[index]),
         .dout_done        (dout_done[index]),
         .da_wr_take       (da_wr_take[index]),
         .mem_wr_take      (mem_wr_take[index]),
+        .atomic_take      (atomic_take[index]),
         .event_entry_freed(event_entry_freed),
         .event_binv_freed (event_binv_freed),
         .event_wbb_freed  (mem_trk_wbb_freed),
@@ -235,6 +263,7 @@ module lhn_tracker
 
     assign free_now[index]     = (entry_view[index].phase == PHASE_RELEASE);
     assign atomic_entry[index] = (entry_view[index].req.opcode == OP_ATOMIC);
+    assign atomic_beat[index]  = entry_view[index].req.offset[LINE_OFFSET_WIDTH-1];
     assign expect_write[index] = entry_view[index].expect_write;
     assign expect_snoop[index] = entry_view[index].expect_snoop;
   end
@@ -361,61 +390,88 @@ module lhn_tracker
   // ---------------------------------------------------------------------------
 
   lhn_trk_buf u_buf (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .fab_trk_dat_valid   (fab_trk_dat_valid),
-      .fab_trk_dat         (fab_trk_dat),
-      .trk_fab_dat_ready   (trk_fab_dat_ready),
-      .mem_trk_buf_wr_valid(mem_trk_buf_wr_valid),
-      .mem_trk_buf_wr      (mem_trk_buf_wr),
-      .trk_mem_buf_wr_ready(trk_mem_buf_wr_ready),
-      .da_trk_buf_wr_valid (da_trk_buf_wr_valid),
-      .da_trk_buf_wr       (da_trk_buf_wr),
-      .expect_write        (expect_write),
-      .expect_snoop        (expect_snoop),
-      .atomic_entry        (atomic_entry),
-      .clear_en            (take_en),
-      .beat_valid          (beat_valid),
-      .beat_entry          (beat_entry),
-      .beat_mode           (beat_mode),
-      .beat_operand        (beat_operand),
-      .read_valid          (read_valid),
-      .read_entry          (read_entry),
-      .read_beat           (read_beat),
-      .read_operand        (read_operand),
-      .read_data           (read_data),
-      .read_operand_data   (read_operand_data),
-      .write_busy          (write_busy),
-      .write_busy_entry    (write_busy_entry)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .fab_trk_dat_valid        (fab_trk_dat_valid),
+      .fab_trk_dat              (fab_trk_dat),
+      .trk_fab_dat_ready        (trk_fab_dat_ready),
+      .mem_trk_buf_wr_valid     (mem_trk_buf_wr_valid),
+      .mem_trk_buf_wr           (mem_trk_buf_wr),
+      .trk_mem_buf_wr_ready     (trk_mem_buf_wr_ready),
+      .da_trk_buf_wr_valid      (da_trk_buf_wr_valid),
+      .da_trk_buf_wr            (da_trk_buf_wr),
+      .atomic_trk_rsp_valid     (atomic_trk_rsp_valid),
+      .trk_atomic_rsp_ready     (trk_atomic_rsp_ready),
+      .atomic_trk_rsp_entry     (atomic_trk_rsp_entry),
+      .atomic_trk_rsp_old_value (atomic_trk_rsp_old_data[WORD_WIDTH-1:0]),
+      .atomic_trk_rsp_old_poison(atomic_trk_rsp_old_poison),
+      .atomic_trk_rsp_new_data  (atomic_trk_rsp_new_data),
+      .atomic_trk_rsp_new_be    (atomic_trk_rsp_new_be),
+      .atomic_trk_rsp_new_poison(atomic_trk_rsp_new_poison),
+      .expect_write             (expect_write),
+      .expect_snoop             (expect_snoop),
+      .atomic_entry             (atomic_entry),
+      .atomic_beat              (atomic_beat),
+      .clear_en                 (take_en),
+      .beat_valid               (beat_valid),
+      .beat_entry               (beat_entry),
+      .beat_mode                (beat_mode),
+      .beat_operand             (beat_operand),
+      .beat_atomic              (beat_atomic),
+      .beat_old_poison          (beat_old_poison),
+      .read_valid               (read_valid),
+      .read_entry               (read_entry),
+      .read_beat                (read_beat),
+      .read_line                (read_line),
+      .read_operand             (read_operand),
+      .read_data                (read_data),
+      .read_operand_data        (read_operand_data),
+      .write_busy               (write_busy),
+      .write_busy_entry         (write_busy_entry)
   );
 
   lhn_trk_drain u_drain (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .strap_slice_id   (strap_slice_id),
-      .entry_view       (entry_view),
-      .da_wr_take       (da_wr_take),
-      .mem_wr_take      (mem_wr_take),
-      .dout_take        (dout_take),
-      .dout_done        (dout_done),
-      .read_valid       (read_valid),
-      .read_entry       (read_entry),
-      .read_beat        (read_beat),
-      .read_operand     (read_operand),
-      .read_data        (read_data),
-      .read_operand_data(read_operand_data),
-      .write_busy       (write_busy),
-      .write_busy_entry (write_busy_entry),
-      .trk_da_wr_valid  (trk_da_wr_valid),
-      .trk_da_wr        (trk_da_wr),
-      .da_trk_wr_ready  (da_trk_wr_ready),
-      .trk_mem_wr_valid (trk_mem_wr_valid),
-      .trk_mem_wr       (trk_mem_wr),
-      .mem_trk_wr_ready (mem_trk_wr_ready),
-      .trk_dout_valid   (trk_dout_valid),
-      .trk_dout         (trk_dout),
-      .dout_trk_ready   (dout_trk_ready)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .strap_slice_id        (strap_slice_id),
+      .entry_view            (entry_view),
+      .da_wr_take            (da_wr_take),
+      .mem_wr_take           (mem_wr_take),
+      .dout_take             (dout_take),
+      .dout_done             (dout_done),
+      .atomic_take           (atomic_take),
+      .read_valid            (read_valid),
+      .read_entry            (read_entry),
+      .read_beat             (read_beat),
+      .read_line             (read_line),
+      .read_operand          (read_operand),
+      .read_data             (read_data),
+      .read_operand_data     (read_operand_data),
+      .write_busy            (write_busy),
+      .write_busy_entry      (write_busy_entry),
+      .trk_da_wr_valid       (trk_da_wr_valid),
+      .trk_da_wr             (trk_da_wr),
+      .da_trk_wr_ready       (da_trk_wr_ready),
+      .trk_mem_wr_valid      (trk_mem_wr_valid),
+      .trk_mem_wr            (trk_mem_wr),
+      .mem_trk_wr_ready      (mem_trk_wr_ready),
+      .trk_dout_valid        (trk_dout_valid),
+      .trk_dout              (trk_dout),
+      .dout_trk_ready        (dout_trk_ready),
+      .trk_atomic_req_valid  (trk_atomic_req_valid),
+      .trk_atomic_req_entry  (trk_atomic_req_entry),
+      .trk_atomic_req_op     (trk_atomic_req_op),
+      .trk_atomic_req_size   (trk_atomic_req_size),
+      .trk_atomic_req_offset (trk_atomic_req_offset),
+      .trk_atomic_req_beat   (trk_atomic_req_beat),
+      .trk_atomic_req_operand(trk_atomic_req_operand),
+      .atomic_done           (atomic_done)
   );
+
+  // The drain sends a request only with room in the atomics unit, which the checker confirms
+  assign atomic_done = atomic_trk_rsp_valid && trk_atomic_rsp_ready;
+  assign unused_atomic_fields = ^{atomic_trk_req_ready,
+                                  atomic_trk_rsp_old_data[DATA_WIDTH-1:WORD_WIDTH]};
 
   // ---------------------------------------------------------------------------
   // RSP out

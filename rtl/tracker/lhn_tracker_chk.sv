@@ -29,6 +29,11 @@ module lhn_tracker_chk
     input logic          [ENTRY_WIDTH-1:0] pipe_trk_result_entry,
     input logic                            trk_pipe_binv_avail,
     input logic                            pipe_trk_binv_valid,
+    input logic                            trk_atomic_req_valid,
+    input logic                            atomic_trk_req_ready,
+    input logic          [ENTRY_WIDTH-1:0] trk_atomic_req_entry,
+    input logic                            atomic_trk_rsp_valid,
+    input logic          [ENTRY_WIDTH-1:0] atomic_trk_rsp_entry,
     input lhn_trk_view_t [NUM_ENTRIES-1:0] entry_view,
     input logic          [NUM_ENTRIES-1:0] take_en,
     input logic          [NUM_ENTRIES-1:0] reserve_en,
@@ -169,6 +174,26 @@ module lhn_tracker_chk
   else $error("back-invalidation requested with no entry available");
 
   // ---------------------------------------------------------------------------
+  // Atomics unit
+  // ---------------------------------------------------------------------------
+
+  a_atomic_room :
+  assert property (trk_atomic_req_valid |-> atomic_trk_req_ready)
+  else $error("atomic request sent with no room in the atomics unit");
+
+  a_atomic_req_entry :
+  assert property (trk_atomic_req_valid |->
+                   (entry_view[trk_atomic_req_entry].req.opcode == OP_ATOMIC) &&
+                   (entry_view[trk_atomic_req_entry].phase == PHASE_WORK))
+  else $error("atomic request for entry %0d, which runs no atomic", trk_atomic_req_entry);
+
+  a_atomic_rsp_entry :
+  assert property (atomic_trk_rsp_valid |->
+                   (entry_view[atomic_trk_rsp_entry].req.opcode == OP_ATOMIC) &&
+                   (entry_view[atomic_trk_rsp_entry].phase == PHASE_WORK))
+  else $error("atomic result for entry %0d, which runs no atomic", atomic_trk_rsp_entry);
+
+  // ---------------------------------------------------------------------------
   // Allocation and issue
   // ---------------------------------------------------------------------------
 
@@ -254,6 +279,11 @@ bind lhn_tracker lhn_tracker_chk u_lhn_tracker_chk (
     .pipe_trk_result_entry(pipe_trk_result.entry),
     .trk_pipe_binv_avail  (trk_pipe_binv_avail),
     .pipe_trk_binv_valid  (pipe_trk_binv_valid),
+    .trk_atomic_req_valid (trk_atomic_req_valid),
+    .atomic_trk_req_ready (atomic_trk_req_ready),
+    .trk_atomic_req_entry (trk_atomic_req_entry),
+    .atomic_trk_rsp_valid (atomic_trk_rsp_valid),
+    .atomic_trk_rsp_entry (atomic_trk_rsp_entry),
     .entry_view           (entry_view),
     .take_en              (take_en),
     .reserve_en           (reserve_en),

@@ -24,10 +24,21 @@ module lhn_trk_buf
     input logic        da_trk_buf_wr_valid,
     input lhn_buf_wr_t da_trk_buf_wr,
 
+    // Atomic results, which can wait
+    input  logic                      atomic_trk_rsp_valid,
+    output logic                      trk_atomic_rsp_ready,
+    input  logic [   ENTRY_WIDTH-1:0] atomic_trk_rsp_entry,
+    input  logic [    WORD_WIDTH-1:0] atomic_trk_rsp_old_value,
+    input  logic                      atomic_trk_rsp_old_poison,
+    input  logic [    DATA_WIDTH-1:0] atomic_trk_rsp_new_data,
+    input  logic [      BE_WIDTH-1:0] atomic_trk_rsp_new_be,
+    input  logic [WORDS_PER_BEAT-1:0] atomic_trk_rsp_new_poison,
+
     // Entry state
     input logic [NUM_ENTRIES-1:0] expect_write,
     input logic [NUM_ENTRIES-1:0] expect_snoop,
     input logic [NUM_ENTRIES-1:0] atomic_entry,
+    input logic [NUM_ENTRIES-1:0] atomic_beat,
     input logic [NUM_ENTRIES-1:0] clear_en,
 
     // Beats committed to the buffer or operand register
@@ -35,11 +46,14 @@ module lhn_trk_buf
     output logic          [ENTRY_WIDTH-1:0] beat_entry,
     output lhn_buf_mode_e                   beat_mode,
     output logic                            beat_operand,
+    output logic                            beat_atomic,
+    output logic                            beat_old_poison,
 
     // Read port, data the next cycle
     input  logic                              read_valid,
     input  logic          [  ENTRY_WIDTH-1:0] read_entry,
     input  logic                              read_beat,
+    input  logic                              read_line,
     input  logic                              read_operand,
     output lhn_buf_beat_t                     read_data,
     output logic          [OPERAND_WIDTH-1:0] read_operand_data,
@@ -63,6 +77,9 @@ module lhn_trk_buf
     lhn_buf_mode_e             mode;
     logic                      owner;
     logic                      operand;
+    logic                      atomic;
+    logic                      old_poison;
+    logic [WORD_WIDTH-1:0]     old_value;
     logic [BE_WIDTH-1:0]       be;
     logic [WORDS_PER_BEAT-1:0] poison;
     logic [DATA_WIDTH-1:0]     data;
@@ -71,6 +88,9 @@ module lhn_trk_buf
   localparam int unsigned MaskWidth = $bits(mask_t);
 
   logic                          da_take;
+  logic                          atomic_take;
+  write_t                        atomic_write;
+  logic   [   OPERAND_WIDTH-1:0] operand_data;
   logic                          dat_take;
   logic                          mem_take;
   logic                          prefer_mem_q;
@@ -112,20 +132,41 @@ module lhn_trk_buf
   // Writer selection
   // ---------------------------------------------------------------------------
 
-  // Data array fills always win; DAT in and memory fills alternate when they meet
+  // Data array fills always win and atomic results come next, at most one per atomic.
+  // DAT in and memory fills alternate when they meet.
   assign da_take = da_trk_buf_wr_valid;
-  assign dat_take = fab_trk_dat_valid && !da_take && (!mem_trk_buf_wr_valid || !prefer_mem_q);
-  assign mem_take = mem_trk_buf_wr_valid && !da_take && (!fab_trk_dat_valid || prefer_mem_q);
+  assign atomic_take = atomic_trk_rsp_valid && !da_take;
+  assign dat_take = fab_trk_dat_valid && !da_take && !atomic_trk_rsp_valid &&
+                    (!mem_trk_buf_wr_valid || !prefer_mem_q);
+  assign mem_take = mem_trk_buf_wr_valid && !da_take && !atomic_trk_rsp_valid &&
+                    (!fab_trk_dat_valid || prefer_mem_q);
 
-  assign trk_fab_dat_ready = !da_take && (!mem_trk_buf_wr_valid || !prefer_mem_q);
-  assign trk_mem_buf_wr_ready = !da_take && (!fab_trk_dat_valid || prefer_mem_q);
+  assign trk_atomic_rsp_ready = !da_take;
+  assign trk_fab_dat_ready = !da_take && !atomic_trk_rsp_valid &&
+                             (!mem_trk_buf_wr_valid || !prefer_mem_q);
+  assign trk_mem_buf_wr_ready = !da_take && !atomic_trk_rsp_valid &&
+                                (!fab_trk_dat_valid || prefer_mem_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prefer_mem_q <= 1'b0;
-    end else if (fab_trk_dat_valid && mem_trk_buf_wr_valid && !da_take) begin
+    end else if (fab_trk_dat_valid && mem_trk_buf_wr_valid && !da_take && !atomic_trk_rsp_valid) begin
       prefer_mem_q <= !prefer_mem_q;
     end
+  end
+
+  // The result beat overwrites the operand bytes, and the old value replaces the operand
+  always_comb begin
+    atomic_write            = '0;
+    atomic_write.entry      = atomic_trk_rsp_entry;
+    atomic_write.beat       = atomic_beat[atomic_trk_rsp_entry];
+    atomic_write.mode       = BUF_WRITE;
+    atomic_write.atomic     = 1'b1;
+    atomic_write.old_poison = atomic_trk_rsp_old_poison;
+    atomic_write.old_value  = atomic_trk_rsp_old_value;
+    atomic_write.be         = atomic_trk_rsp_new_be;
+    atomic_write.poison     = atomic_trk_rsp_new_poison;
+    atomic_write.data       = atomic_trk_rsp_new_data;
   end
 
   // Beats for an entry that expects none are taken and dropped
@@ -164,6 +205,8 @@ module lhn_trk_buf
   always_comb begin
     if (da_take) begin
       w0 = fill_to_write(da_trk_buf_wr);
+    end else if (atomic_take) begin
+      w0 = atomic_write;
     end else if (mem_take) begin
       w0 = fill_to_write(mem_trk_buf_wr);
     end else begin
@@ -171,8 +214,8 @@ module lhn_trk_buf
     end
   end
 
-  assign w0_valid   = da_take || dat_take || mem_take;
-  assign w0_keep    = da_take || mem_take || dat_keep;
+  assign w0_valid   = da_take || atomic_take || dat_take || mem_take;
+  assign w0_keep    = da_take || atomic_take || mem_take || dat_keep;
   assign w0_address = {w0.entry, w0.beat};
 
   // ---------------------------------------------------------------------------
@@ -241,7 +284,7 @@ module lhn_trk_buf
   end
 
   assign buffer_write  = w1_valid_q && !w1_q.operand;
-  assign operand_write = w1_valid_q && w1_q.operand;
+  assign operand_write = w1_valid_q && (w1_q.operand || w1_q.atomic);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,6 +327,8 @@ module lhn_trk_buf
   assign beat_entry       = w1_q.entry;
   assign beat_mode        = w1_q.mode;
   assign beat_operand     = w1_q.operand;
+  assign beat_atomic      = w1_q.atomic;
+  assign beat_old_poison  = w1_q.old_poison;
   assign write_busy       = w1_valid_q;
   assign write_busy_entry = w1_q.entry;
 
@@ -317,7 +362,7 @@ module lhn_trk_buf
       .write_mask   (1'b1),
       .write_address(w1_address),
       .write_data   (new_mask),
-      .read_enable  (read_valid && !read_operand),
+      .read_enable  (read_valid && read_line),
       .read_address (read_address),
       .read_data    (read_mask)
   );
@@ -332,10 +377,12 @@ module lhn_trk_buf
       .write_mask   (byte_enable),
       .write_address(w1_address),
       .write_data   (w1_q.data),
-      .read_enable  (read_valid && !read_operand),
+      .read_enable  (read_valid && read_line),
       .read_address (read_address),
       .read_data    (read_line_data)
   );
+
+  assign operand_data = w1_q.atomic ? OPERAND_WIDTH'(w1_q.old_value) : w1_q.data[OPERAND_WIDTH-1:0];
 
   lhn_ram_1r1w #(
       .WIDTH     (OperandWordWidth),
@@ -346,7 +393,7 @@ module lhn_trk_buf
       .write_enable (operand_write),
       .write_mask   (1'b1),
       .write_address(w1_q.entry),
-      .write_data   ({w1_q.be[OPERAND_BE-1:0], w1_q.data[OPERAND_WIDTH-1:0]}),
+      .write_data   ({w1_q.be[OPERAND_BE-1:0], operand_data}),
       .read_enable  (read_valid && read_operand),
       .read_address (read_entry),
       .read_data    (operand_word)

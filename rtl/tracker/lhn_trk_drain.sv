@@ -17,11 +17,13 @@ module lhn_trk_drain
     output logic          [NUM_ENTRIES-1:0] mem_wr_take,
     output logic          [NUM_ENTRIES-1:0] dout_take,
     output logic          [NUM_ENTRIES-1:0] dout_done,
+    output logic          [NUM_ENTRIES-1:0] atomic_take,
 
     // Buffer read port
     output logic                              read_valid,
     output logic          [  ENTRY_WIDTH-1:0] read_entry,
     output logic                              read_beat,
+    output logic                              read_line,
     output logic                              read_operand,
     input  lhn_buf_beat_t                     read_data,
     input  logic          [OPERAND_WIDTH-1:0] read_operand_data,
@@ -41,27 +43,44 @@ module lhn_trk_drain
     // Beats to the requester
     output logic     trk_dout_valid,
     output lhn_dat_t trk_dout,
-    input  logic     dout_trk_ready
+    input  logic     dout_trk_ready,
+
+    // Atomic requests, sent only with room in the atomics unit
+    output logic                                    trk_atomic_req_valid,
+    output logic             [     ENTRY_WIDTH-1:0] trk_atomic_req_entry,
+    output lhn_atomic_op_e                          trk_atomic_req_op,
+    output lhn_atomic_size_e                        trk_atomic_req_size,
+    output logic             [$clog2(BE_WIDTH)-1:0] trk_atomic_req_offset,
+    output lhn_buf_beat_t                           trk_atomic_req_beat,
+    output logic             [    2*WORD_WIDTH-1:0] trk_atomic_req_operand,
+    input  logic                                    atomic_done
 );
 
-  localparam int unsigned ReaderCount = 3;
+  localparam int unsigned ReaderCount = 4;
   localparam int unsigned ReaderDa = 0;
   localparam int unsigned ReaderMem = 1;
   localparam int unsigned ReaderDout = 2;
+  localparam int unsigned ReaderAtomic = 3;
   localparam int unsigned OutDepth = 2;
+  localparam int unsigned AtomicStages = 3;
+  localparam int unsigned AtomicCountWidth = $clog2(AtomicStages + 1);
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned ReaderIndexWidth = $clog2(ReaderCount);
 
   // What a job needs beyond the buffer contents
   typedef struct packed {
-    logic [ENTRY_WIDTH-1:0]     entry;
-    logic                       single;
-    logic [LINE_ADDR_WIDTH-1:0] line_addr;
-    logic [SLC_WAY_WIDTH-1:0]   slc_way;
-    logic [PORT_ID_WIDTH-1:0]   port;
-    logic [TXN_ID_WIDTH-1:0]    txn_id;
-    lhn_cstate_e                state;
-    logic                       error;
+    logic [ENTRY_WIDTH-1:0]       entry;
+    logic                         single;
+    logic [LINE_ADDR_WIDTH-1:0]   line_addr;
+    logic [SLC_WAY_WIDTH-1:0]     slc_way;
+    logic [PORT_ID_WIDTH-1:0]     port;
+    logic [TXN_ID_WIDTH-1:0]      txn_id;
+    lhn_cstate_e                  state;
+    logic                         error;
+    logic                         poison;
+    lhn_atomic_op_e               atomic_op;
+    lhn_atomic_size_e             atomic_size;
+    logic [LINE_OFFSET_WIDTH-1:0] offset;
   } job_t;
 
   logic        [     ReaderCount-1:0]                    job_valid_q;
@@ -85,9 +104,12 @@ module lhn_trk_drain
   logic                                                  read_grant_valid;
   logic        [ReaderIndexWidth-1:0]                    read_grant_index;
   logic        [     ReaderCount-1:0]                    last_beat;
+  logic        [     ReaderCount-1:0]                    room;
+  logic        [AtomicCountWidth-1:0]                    atomic_count_q;
 
   job_t                                                  read_job;
   logic                                                  read_job_beat;
+  logic                                                  read_atomic;
   logic                                                  r1_valid_q;
   logic        [ReaderIndexWidth-1:0]                    r1_reader_q;
   logic                                                  r1_beat_q;
@@ -105,9 +127,10 @@ module lhn_trk_drain
 
   always_comb begin
     for (int index = 0; index < NUM_ENTRIES; index++) begin
-      job_request[ReaderDa][index]   = entry_view[index].da_wr_req;
-      job_request[ReaderMem][index]  = entry_view[index].mem_wr_req;
+      job_request[ReaderDa][index] = entry_view[index].da_wr_req;
+      job_request[ReaderMem][index] = entry_view[index].mem_wr_req;
       job_request[ReaderDout][index] = entry_view[index].dout_req;
+      job_request[ReaderAtomic][index] = entry_view[index].atomic_req;
     end
   end
 
@@ -135,22 +158,26 @@ module lhn_trk_drain
           pick = pick | entry_view[index];
         end
       end
-      job_new[reader]           = '0;
-      job_new[reader].entry     = job_grant_index[reader];
-      job_new[reader].single    = (reader == ReaderDout) && (pick.req.opcode == OP_ATOMIC);
+      job_new[reader] = '0;
+      job_new[reader].entry = job_grant_index[reader];
+      job_new[reader].single = (reader == ReaderAtomic) ||
+                               ((reader == ReaderDout) && (pick.req.opcode == OP_ATOMIC));
       job_new[reader].line_addr = pick.req.line_addr;
-      job_new[reader].slc_way   = pick.slc_way;
-      job_new[reader].port      = pick.req.src_port;
-      job_new[reader].txn_id    = pick.req.txn_id;
-      job_new[reader].state     = pick.mem_err ? CS_I : pick.grant;
-      job_new[reader].error     = pick.mem_err || (pick.req.opcode == OP_ATOMIC);
+      job_new[reader].slc_way = pick.slc_way;
+      job_new[reader].port = pick.req.src_port;
+      job_new[reader].txn_id = pick.req.txn_id;
+      job_new[reader].state = pick.mem_err ? CS_I : pick.grant;
+      job_new[reader].error = pick.mem_err;
+      job_new[reader].poison = pick.mem_err || pick.old_poison;
+      job_new[reader].atomic_op = pick.req.atomic_op;
+      job_new[reader].atomic_size = pick.req.atomic_size;
+      job_new[reader].offset = pick.req.offset;
     end
 
     assign last_beat[reader] = job_q[reader].single || job_beat_q[reader];
 
     // A read is issued only when its beat is sure of a place in the output queue
-    assign read_request[reader] = job_valid_q[reader] &&
-                                  ((32'(out_count[reader]) + 32'(inflight_q[reader])) < OutDepth) &&
+    assign read_request[reader] = job_valid_q[reader] && room[reader] &&
                                   !(write_busy && (write_busy_entry == job_q[reader].entry));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -180,6 +207,26 @@ module lhn_trk_drain
   assign da_wr_take  = job_load[ReaderDa] ? job_grant[ReaderDa] : '0;
   assign mem_wr_take = job_load[ReaderMem] ? job_grant[ReaderMem] : '0;
   assign dout_take   = job_load[ReaderDout] ? job_grant[ReaderDout] : '0;
+  assign atomic_take = job_load[ReaderAtomic] ? job_grant[ReaderAtomic] : '0;
+
+  always_comb begin
+    for (int reader = 0; reader < ReaderCount; reader++) begin
+      if (reader == ReaderAtomic) begin
+        room[reader] = atomic_count_q < AtomicCountWidth'(AtomicStages);
+      end else begin
+        room[reader] = (32'(out_count[reader]) + 32'(inflight_q[reader])) < OutDepth;
+      end
+    end
+  end
+
+  // Atomic reads in flight, from the buffer read until the result leaves the atomics unit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      atomic_count_q <= '0;
+    end else if (read_grant[ReaderAtomic] != atomic_done) begin
+      atomic_count_q <= read_grant[ReaderAtomic] ? atomic_count_q + 1'b1 : atomic_count_q - 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Read port
@@ -209,9 +256,12 @@ module lhn_trk_drain
     end
   end
 
+  // An atomic reads the beat that holds its word together with its operand
+  assign read_atomic  = read_grant[ReaderAtomic];
   assign read_valid   = read_grant_valid;
   assign read_entry   = read_job.entry;
-  assign read_beat    = read_job_beat;
+  assign read_beat    = read_atomic ? read_job.offset[LINE_OFFSET_WIDTH-1] : read_job_beat;
+  assign read_line    = !read_job.single || read_atomic;
   assign read_operand = read_job.single;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,7 +299,6 @@ module lhn_trk_drain
     mem_item.poison    = read_data.poison;
     mem_item.data      = read_data.data;
 
-    // A failed atomic returns one beat with resp_err until the atomics unit executes it
     dout_item          = '0;
     dout_item.opcode   = DAT_READ;
     dout_item.htid     = htid_of(strap_slice_id, r1_job_q.entry);
@@ -260,8 +309,9 @@ module lhn_trk_drain
     dout_item.resp_err = r1_job_q.error;
     dout_item.be       = '1;
     if (r1_job_q.single) begin
-      dout_item.poison = 1'b0;
-      dout_item.data   = DATA_WIDTH'(read_operand_data);
+      dout_item.be = (r1_job_q.atomic_size == ATOMIC_SIZE_64) ? BE_WIDTH'(8'hFF) : BE_WIDTH'(4'hF);
+      dout_item.poison = r1_job_q.poison;
+      dout_item.data = DATA_WIDTH'(read_operand_data);
     end else begin
       dout_item.poison = (|read_data.poison) || r1_job_q.error;
       dout_item.data   = read_data.data;
@@ -273,6 +323,18 @@ module lhn_trk_drain
       out_push[reader] = r1_valid_q && (r1_reader_q == ReaderIndexWidth'(reader));
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Atomic requests
+  // ---------------------------------------------------------------------------
+
+  assign trk_atomic_req_valid   = out_push[ReaderAtomic];
+  assign trk_atomic_req_entry   = r1_job_q.entry;
+  assign trk_atomic_req_op      = r1_job_q.atomic_op;
+  assign trk_atomic_req_size    = r1_job_q.atomic_size;
+  assign trk_atomic_req_offset  = r1_job_q.offset[$clog2(BE_WIDTH)-1:0];
+  assign trk_atomic_req_beat    = read_data;
+  assign trk_atomic_req_operand = read_operand_data[2*WORD_WIDTH-1:0];
 
   lhn_fifo #(
       .WIDTH  ($bits(lhn_da_wr_t)),
@@ -328,8 +390,14 @@ module lhn_trk_drain
       .empty    (out_empty[ReaderDout])
   );
 
+  // The atomics unit has no output queue here
+  assign out_in_ready[ReaderAtomic] = 1'b1;
+  assign out_count[ReaderAtomic] = '0;
+  assign out_full[ReaderAtomic] = 1'b0;
+  assign out_empty[ReaderAtomic] = 1'b1;
+
   // The read credit guarantees room, so the queues' ready and flags are not consulted
-  assign unused_out_state = ^{out_in_ready, out_full, out_empty};
+  assign unused_out_state = ^{out_in_ready, out_full, out_empty, inflight_q[ReaderAtomic]};
 
   // The entry's requester transfer ends when its last beat leaves, beat 0 for an atomic
   assign dout_entry = trk_dout.htid[ENTRY_WIDTH-1:0];

@@ -55,6 +55,8 @@ module lhn_trk_entry
     input logic            [ENTRY_WIDTH-1:0] beat_entry,
     input lhn_buf_mode_e                     beat_mode,
     input logic                              beat_operand,
+    input logic                              beat_atomic,
+    input logic                              beat_old_poison,
 
     // Service by the output paths
     input logic rsp_sent,
@@ -62,6 +64,7 @@ module lhn_trk_entry
     input logic dout_done,
     input logic da_wr_take,
     input logic mem_wr_take,
+    input logic atomic_take,
 
     // Replay wake events
     input logic event_entry_freed,
@@ -157,6 +160,14 @@ module lhn_trk_entry
   logic                                    mem_wr_pending_d;
   logic                                    mem_wr_wait_q;
   logic                                    mem_wr_wait_d;
+  logic                                    go_seen_q;
+  logic                                    go_seen_d;
+  logic                                    exec_pending_q;
+  logic                                    exec_pending_d;
+  logic                                    exec_wait_q;
+  logic                                    exec_wait_d;
+  logic                                    old_poison_q;
+  logic                                    old_poison_d;
 
   logic                                    result_hit;
   logic                                    snp_hit;
@@ -172,10 +183,12 @@ module lhn_trk_entry
   logic                                    in_work;
   logic                                    data_ready;
   logic                                    writes_busy;
+  logic                                    exec_busy;
   logic                                    work_done;
   logic                                    is_write_op;
   logic                                    is_atomic;
   logic                                    result_go;
+  logic                                    atomic_last;
   logic                                    result_to_buf;
   lhn_data_src_e                           result_src;
   logic                                    unused_result_fields;
@@ -228,13 +241,15 @@ module lhn_trk_entry
   assign in_work = (phase_q == PHASE_WORK);
   assign data_ready = !snp_wait_q && !da_rd_wait_q && !mem_rd_wait_q && (beats_q == '0);
   assign writes_busy = da_wr_pending_q || da_wr_wait_q || mem_wr_pending_q || mem_wr_wait_q;
+  assign exec_busy = exec_pending_q || exec_wait_q;
   assign work_done   = !(snp_wait_q || da_rd_wait_q || mem_rd_wait_q || (beats_q != '0) ||
                          ack_wait_q || go_pending_q || rsp_pending_q || dout_pending_q ||
-                         dout_wait_q || writes_busy);
+                         dout_wait_q || writes_busy || exec_busy);
 
   // Reads answered from the buffer are those whose data crosses a snoop
   assign result_src = result.data_src;
   assign result_go = (result.resp == RESP_WR_GO);
+  assign atomic_last = is_atomic && !result.need_complete && (result_go || go_seen_q);
   assign result_to_buf = (result_src == SRC_SNOOP) ||
                          (((result_src == SRC_SLC) || (result_src == SRC_MEM)) &&
                           ((result.resp != RESP_DATA) || result.snoop_sent));
@@ -418,6 +433,10 @@ module lhn_trk_entry
     da_wr_wait_d     = da_wr_wait_q;
     mem_wr_pending_d = mem_wr_pending_q;
     mem_wr_wait_d    = mem_wr_wait_q;
+    go_seen_d        = go_seen_q;
+    exec_pending_d   = exec_pending_q;
+    exec_wait_d      = exec_wait_q;
+    old_poison_d     = old_poison_q;
 
     // Recorded ways, kept from a replay too because a claim lock rides on it
     if (result_hit && result.sf_way_valid) begin
@@ -441,7 +460,11 @@ module lhn_trk_entry
       go_pending_d = result_go;
       rsp_pending_d    = (result.resp == RESP_COMP) || (result.resp == RESP_COMP_FAIL) ||
                          (result.resp == RESP_ERROR) || (result_go && is_write_op);
-      dout_pending_d = ((result.resp == RESP_DATA) && result_to_buf) || (result_go && is_atomic);
+      // An atomic runs in its last round, after a completion pass that read the base if any
+      go_seen_d = go_seen_q || result_go;
+      exec_pending_d = atomic_last;
+      exec_wait_d = 1'b0;
+      dout_pending_d = ((result.resp == RESP_DATA) && result_to_buf) || atomic_last;
       dout_wait_d = 1'b0;
       da_wr_pending_d = result.slc_fill;
       da_wr_wait_d = 1'b0;
@@ -474,7 +497,7 @@ module lhn_trk_entry
       mem_rd_wait_d = 1'b0;
       if (mem_rd_done_err) begin
         mem_err_d       = 1'b1;
-        need_complete_d = 1'b1;
+        need_complete_d = need_complete_q || !is_atomic;
       end
     end
     if (beat_hit && (beat_mode == BUF_WRITE) && (beats_q != '0)) begin
@@ -486,6 +509,16 @@ module lhn_trk_entry
     end
     if (ack_hit) begin
       ack_wait_d = 1'b0;
+    end
+
+    // Atomic execution
+    if (atomic_take) begin
+      exec_pending_d = 1'b0;
+      exec_wait_d    = 1'b1;
+    end
+    if (beat_hit && beat_atomic) begin
+      exec_wait_d  = 1'b0;
+      old_poison_d = beat_old_poison;
     end
 
     // Requester messages
@@ -538,6 +571,10 @@ module lhn_trk_entry
       written_d       = 1'b0;
       has_data_d      = 1'b0;
       need_complete_d = 1'b0;
+      go_seen_d       = 1'b0;
+      exec_pending_d  = 1'b0;
+      exec_wait_d     = 1'b0;
+      old_poison_d    = 1'b0;
     end
   end
 
@@ -568,6 +605,10 @@ module lhn_trk_entry
       da_wr_wait_q     <= 1'b0;
       mem_wr_pending_q <= 1'b0;
       mem_wr_wait_q    <= 1'b0;
+      go_seen_q        <= 1'b0;
+      exec_pending_q   <= 1'b0;
+      exec_wait_q      <= 1'b0;
+      old_poison_q     <= 1'b0;
     end else begin
       sf_way_valid_q   <= sf_way_valid_d;
       sf_way_q         <= sf_way_d;
@@ -594,6 +635,10 @@ module lhn_trk_entry
       da_wr_wait_q     <= da_wr_wait_d;
       mem_wr_pending_q <= mem_wr_pending_d;
       mem_wr_wait_q    <= mem_wr_wait_d;
+      go_seen_q        <= go_seen_d;
+      exec_pending_q   <= exec_pending_d;
+      exec_wait_q      <= exec_wait_d;
+      old_poison_q     <= old_poison_d;
     end
   end
 
@@ -635,9 +680,14 @@ module lhn_trk_entry
       view.rsp_opcode = rsp_kind_q;
     end
 
-    view.dout_req   = in_work && dout_pending_q && data_ready && !go_pending_q;
-    view.da_wr_req  = in_work && da_wr_pending_q && data_ready && !go_pending_q && has_data_q;
-    view.mem_wr_req = in_work && mem_wr_pending_q && data_ready && !go_pending_q && has_data_q;
+    // The old value and the written line wait for the atomic's result in the buffer
+    view.atomic_req = in_work && exec_pending_q && data_ready && !go_pending_q;
+    view.old_poison = old_poison_q;
+    view.dout_req = in_work && dout_pending_q && data_ready && !go_pending_q && !exec_busy;
+    view.da_wr_req  = in_work && da_wr_pending_q && data_ready && !go_pending_q && has_data_q &&
+                      !exec_busy;
+    view.mem_wr_req = in_work && mem_wr_pending_q && data_ready && !go_pending_q && has_data_q &&
+                      !exec_busy;
   end
 
 endmodule

@@ -78,6 +78,8 @@ package lhn_trk_pkg;
     logic                     da_wr_req;
     logic                     mem_wr_req;
     logic                     ack_wait;
+    logic                     atomic_req;
+    logic                     old_poison;
   } lhn_trk_view_t;
 
   // A message queued for RSP out outside the entries
