@@ -108,6 +108,15 @@ module tb_tracker;
     logic [31:0]  buf_valid[2];
     logic [31:0]  buf_written[2];
     logic [3:0]   buf_poison[2];
+
+    lhn_atomic_op_e   atomic_op;
+    lhn_atomic_size_e atomic_size;
+    int               offset;
+    logic [127:0]     operand;
+    bit               atomic_deferred;
+    bit               atomic_applied;
+    logic [63:0]      old_value;
+    bit               old_poison;
   } txn_t;
 
   typedef struct {
@@ -152,123 +161,177 @@ module tb_tracker;
   // Ports of the unit
   // ---------------------------------------------------------------------------
 
-  logic                    clk;
-  logic                    rst_n;
-  logic                    init_done;
-  logic                    req_valid;
-  lhn_req_msg_t            req_msg;
-  logic                    req_ready;
-  logic                    ack_valid;
-  lhn_rspi_msg_t           ack_msg;
-  logic                    dat_valid;
-  lhn_dati_msg_t           dat_msg;
-  logic                    dat_ready;
-  logic                    rsp_valid;
-  lhn_rspo_msg_t           rsp_msg;
-  logic                    rsp_ready;
-  logic                    dout_valid;
-  lhn_dat_t                dout_beat;
-  logic                    dout_ready;
-  logic                    pass_valid;
-  lhn_pass_t               pass;
-  lhn_pipe_busy_t          busy;
-  logic                    result_valid;
-  lhn_pass_result_t        result;
-  logic                    lock_valid;
-  logic             [10:0] lock_set;
-  lhn_lock_mask_t          lock_mask;
-  logic                    cam_valid;
-  logic             [41:0] cam_line;
-  logic                    cam_hit;
-  logic                    binv_avail;
-  logic                    binv_valid;
-  lhn_binv_req_t           binv_req;
-  logic                    snp_valid;
-  logic             [ 5:0] snp_entry;
-  lhn_snp_result_t         snp_result;
-  logic                    da_wr_valid;
-  lhn_da_wr_t              da_wr;
-  logic                    da_wr_ready;
-  logic                    da_wr_done_valid;
-  logic             [ 5:0] da_wr_done_entry;
-  logic                    da_fill_valid;
-  lhn_buf_wr_t             da_fill;
-  logic                    da_rd_done_valid;
-  logic             [ 5:0] da_rd_done_entry;
-  logic                    da_space;
-  logic                    mem_wr_valid;
-  lhn_wbb_wr_t             mem_wr;
-  logic                    mem_wr_ready;
-  logic                    mem_wr_done_valid;
-  logic             [ 5:0] mem_wr_done_entry;
-  logic                    mem_fill_valid;
-  lhn_buf_wr_t             mem_fill;
-  logic                    mem_fill_ready;
-  logic                    mem_rd_done_valid;
-  logic             [ 5:0] mem_rd_done_entry;
-  logic                    mem_rd_done_err;
-  logic                    wbb_freed;
-  lhn_ras_event_t          cfg_event;
+  logic                     clk;
+  logic                     rst_n;
+  logic                     init_done;
+  logic                     req_valid;
+  lhn_req_msg_t             req_msg;
+  logic                     req_ready;
+  logic                     ack_valid;
+  lhn_rspi_msg_t            ack_msg;
+  logic                     dat_valid;
+  lhn_dati_msg_t            dat_msg;
+  logic                     dat_ready;
+  logic                     rsp_valid;
+  lhn_rspo_msg_t            rsp_msg;
+  logic                     rsp_ready;
+  logic                     dout_valid;
+  lhn_dat_t                 dout_beat;
+  logic                     dout_ready;
+  logic                     pass_valid;
+  lhn_pass_t                pass;
+  lhn_pipe_busy_t           busy;
+  logic                     result_valid;
+  lhn_pass_result_t         result;
+  logic                     lock_valid;
+  logic             [ 10:0] lock_set;
+  lhn_lock_mask_t           lock_mask;
+  logic                     cam_valid;
+  logic             [ 41:0] cam_line;
+  logic                     cam_hit;
+  logic                     binv_avail;
+  logic                     binv_valid;
+  lhn_binv_req_t            binv_req;
+  logic                     snp_valid;
+  logic             [  5:0] snp_entry;
+  lhn_snp_result_t          snp_result;
+  logic                     da_wr_valid;
+  lhn_da_wr_t               da_wr;
+  logic                     da_wr_ready;
+  logic                     da_wr_done_valid;
+  logic             [  5:0] da_wr_done_entry;
+  logic                     da_fill_valid;
+  lhn_buf_wr_t              da_fill;
+  logic                     da_rd_done_valid;
+  logic             [  5:0] da_rd_done_entry;
+  logic                     da_space;
+  logic                     mem_wr_valid;
+  lhn_wbb_wr_t              mem_wr;
+  logic                     mem_wr_ready;
+  logic                     mem_wr_done_valid;
+  logic             [  5:0] mem_wr_done_entry;
+  logic                     mem_fill_valid;
+  lhn_buf_wr_t              mem_fill;
+  logic                     mem_fill_ready;
+  logic                     mem_rd_done_valid;
+  logic             [  5:0] mem_rd_done_entry;
+  logic                     mem_rd_done_err;
+  logic                     wbb_freed;
+  lhn_ras_event_t           cfg_event;
+
+  logic                     atomic_req_valid;
+  logic                     atomic_req_ready;
+  logic             [  5:0] atomic_req_entry;
+  lhn_atomic_op_e           atomic_req_op;
+  lhn_atomic_size_e         atomic_req_size;
+  logic             [  4:0] atomic_req_offset;
+  lhn_buf_beat_t            atomic_req_beat;
+  logic             [127:0] atomic_req_operand;
+  logic                     atomic_rsp_valid;
+  logic                     atomic_rsp_ready;
+  logic             [  5:0] atomic_rsp_entry;
+  logic             [255:0] atomic_rsp_old_data;
+  logic                     atomic_rsp_old_poison;
+  logic             [255:0] atomic_rsp_new_data;
+  logic             [ 31:0] atomic_rsp_new_be;
+  logic             [  3:0] atomic_rsp_new_poison;
+
+  lhn_atomic u_atomic (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .trk_atomic_req_valid     (atomic_req_valid),
+      .atomic_trk_req_ready     (atomic_req_ready),
+      .trk_atomic_req_entry     (atomic_req_entry),
+      .trk_atomic_req_op        (atomic_req_op),
+      .trk_atomic_req_size      (atomic_req_size),
+      .trk_atomic_req_offset    (atomic_req_offset),
+      .trk_atomic_req_beat      (atomic_req_beat),
+      .trk_atomic_req_operand   (atomic_req_operand),
+      .atomic_trk_rsp_valid     (atomic_rsp_valid),
+      .trk_atomic_rsp_ready     (atomic_rsp_ready),
+      .atomic_trk_rsp_entry     (atomic_rsp_entry),
+      .atomic_trk_rsp_old_data  (atomic_rsp_old_data),
+      .atomic_trk_rsp_old_poison(atomic_rsp_old_poison),
+      .atomic_trk_rsp_new_data  (atomic_rsp_new_data),
+      .atomic_trk_rsp_new_be    (atomic_rsp_new_be),
+      .atomic_trk_rsp_new_poison(atomic_rsp_new_poison)
+  );
 
   lhn_tracker u_dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .strap_slice_id       (SliceId),
-      .init_done            (init_done),
-      .fab_trk_req_valid    (req_valid),
-      .fab_trk_req          (req_msg),
-      .trk_fab_req_ready    (req_ready),
-      .fab_trk_ack_valid    (ack_valid),
-      .fab_trk_ack          (ack_msg),
-      .fab_trk_dat_valid    (dat_valid),
-      .fab_trk_dat          (dat_msg),
-      .trk_fab_dat_ready    (dat_ready),
-      .trk_fab_rsp_valid    (rsp_valid),
-      .trk_fab_rsp          (rsp_msg),
-      .fab_trk_rsp_ready    (rsp_ready),
-      .trk_dout_valid       (dout_valid),
-      .trk_dout             (dout_beat),
-      .dout_trk_ready       (dout_ready),
-      .trk_pipe_pass_valid  (pass_valid),
-      .trk_pipe_pass        (pass),
-      .pipe_trk_busy        (busy),
-      .pipe_trk_result_valid(result_valid),
-      .pipe_trk_result      (result),
-      .pipe_trk_lock_valid  (lock_valid),
-      .pipe_trk_lock_set    (lock_set),
-      .trk_pipe_lock        (lock_mask),
-      .pipe_trk_cam_valid   (cam_valid),
-      .pipe_trk_cam_line    (cam_line),
-      .trk_pipe_cam_hit     (cam_hit),
-      .trk_pipe_binv_avail  (binv_avail),
-      .pipe_trk_binv_valid  (binv_valid),
-      .pipe_trk_binv        (binv_req),
-      .snp_trk_done_valid   (snp_valid),
-      .snp_trk_done_entry   (snp_entry),
-      .snp_trk_done_result  (snp_result),
-      .trk_da_wr_valid      (da_wr_valid),
-      .trk_da_wr            (da_wr),
-      .da_trk_wr_ready      (da_wr_ready),
-      .da_trk_wr_done_valid (da_wr_done_valid),
-      .da_trk_wr_done_entry (da_wr_done_entry),
-      .da_trk_buf_wr_valid  (da_fill_valid),
-      .da_trk_buf_wr        (da_fill),
-      .da_trk_rd_done_valid (da_rd_done_valid),
-      .da_trk_rd_done_entry (da_rd_done_entry),
-      .da_trk_space_freed   (da_space),
-      .trk_mem_wr_valid     (mem_wr_valid),
-      .trk_mem_wr           (mem_wr),
-      .mem_trk_wr_ready     (mem_wr_ready),
-      .mem_trk_wr_done_valid(mem_wr_done_valid),
-      .mem_trk_wr_done_entry(mem_wr_done_entry),
-      .mem_trk_buf_wr_valid (mem_fill_valid),
-      .mem_trk_buf_wr       (mem_fill),
-      .trk_mem_buf_wr_ready (mem_fill_ready),
-      .mem_trk_rd_done_valid(mem_rd_done_valid),
-      .mem_trk_rd_done_entry(mem_rd_done_entry),
-      .mem_trk_rd_done_err  (mem_rd_done_err),
-      .mem_trk_wbb_freed    (wbb_freed),
-      .trk_cfg_event        (cfg_event)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .strap_slice_id           (SliceId),
+      .init_done                (init_done),
+      .fab_trk_req_valid        (req_valid),
+      .fab_trk_req              (req_msg),
+      .trk_fab_req_ready        (req_ready),
+      .fab_trk_ack_valid        (ack_valid),
+      .fab_trk_ack              (ack_msg),
+      .fab_trk_dat_valid        (dat_valid),
+      .fab_trk_dat              (dat_msg),
+      .trk_fab_dat_ready        (dat_ready),
+      .trk_fab_rsp_valid        (rsp_valid),
+      .trk_fab_rsp              (rsp_msg),
+      .fab_trk_rsp_ready        (rsp_ready),
+      .trk_dout_valid           (dout_valid),
+      .trk_dout                 (dout_beat),
+      .dout_trk_ready           (dout_ready),
+      .trk_pipe_pass_valid      (pass_valid),
+      .trk_pipe_pass            (pass),
+      .pipe_trk_busy            (busy),
+      .pipe_trk_result_valid    (result_valid),
+      .pipe_trk_result          (result),
+      .pipe_trk_lock_valid      (lock_valid),
+      .pipe_trk_lock_set        (lock_set),
+      .trk_pipe_lock            (lock_mask),
+      .pipe_trk_cam_valid       (cam_valid),
+      .pipe_trk_cam_line        (cam_line),
+      .trk_pipe_cam_hit         (cam_hit),
+      .trk_pipe_binv_avail      (binv_avail),
+      .pipe_trk_binv_valid      (binv_valid),
+      .pipe_trk_binv            (binv_req),
+      .snp_trk_done_valid       (snp_valid),
+      .snp_trk_done_entry       (snp_entry),
+      .snp_trk_done_result      (snp_result),
+      .trk_da_wr_valid          (da_wr_valid),
+      .trk_da_wr                (da_wr),
+      .da_trk_wr_ready          (da_wr_ready),
+      .da_trk_wr_done_valid     (da_wr_done_valid),
+      .da_trk_wr_done_entry     (da_wr_done_entry),
+      .da_trk_buf_wr_valid      (da_fill_valid),
+      .da_trk_buf_wr            (da_fill),
+      .da_trk_rd_done_valid     (da_rd_done_valid),
+      .da_trk_rd_done_entry     (da_rd_done_entry),
+      .da_trk_space_freed       (da_space),
+      .trk_mem_wr_valid         (mem_wr_valid),
+      .trk_mem_wr               (mem_wr),
+      .mem_trk_wr_ready         (mem_wr_ready),
+      .mem_trk_wr_done_valid    (mem_wr_done_valid),
+      .mem_trk_wr_done_entry    (mem_wr_done_entry),
+      .mem_trk_buf_wr_valid     (mem_fill_valid),
+      .mem_trk_buf_wr           (mem_fill),
+      .trk_mem_buf_wr_ready     (mem_fill_ready),
+      .mem_trk_rd_done_valid    (mem_rd_done_valid),
+      .mem_trk_rd_done_entry    (mem_rd_done_entry),
+      .mem_trk_rd_done_err      (mem_rd_done_err),
+      .mem_trk_wbb_freed        (wbb_freed),
+      .trk_atomic_req_valid     (atomic_req_valid),
+      .atomic_trk_req_ready     (atomic_req_ready),
+      .trk_atomic_req_entry     (atomic_req_entry),
+      .trk_atomic_req_op        (atomic_req_op),
+      .trk_atomic_req_size      (atomic_req_size),
+      .trk_atomic_req_offset    (atomic_req_offset),
+      .trk_atomic_req_beat      (atomic_req_beat),
+      .trk_atomic_req_operand   (atomic_req_operand),
+      .atomic_trk_rsp_valid     (atomic_rsp_valid),
+      .trk_atomic_rsp_ready     (atomic_rsp_ready),
+      .atomic_trk_rsp_entry     (atomic_rsp_entry),
+      .atomic_trk_rsp_old_data  (atomic_rsp_old_data),
+      .atomic_trk_rsp_old_poison(atomic_rsp_old_poison),
+      .atomic_trk_rsp_new_data  (atomic_rsp_new_data),
+      .atomic_trk_rsp_new_be    (atomic_rsp_new_be),
+      .atomic_trk_rsp_new_poison(atomic_rsp_new_poison),
+      .trk_cfg_event            (cfg_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -368,8 +431,18 @@ module tb_tracker;
     lhn_opcode_e opcode;
   } expected_event_t;
 
-  expected_event_t expected_events[$];
+  expected_event_t expected_events    [$];
   int              plan_base;
+
+  // Atomic cases seen: base at lookup, after the owner's data, after the owner's empty
+  // answer, CAS matched and failed, failed memory reads, poisoned old values
+  int              atomic_direct;
+  int              atomic_owner_data;
+  int              atomic_owner_empty;
+  int              atomic_cas_match;
+  int              atomic_cas_miss;
+  int              atomic_mem_err;
+  int              atomic_poisoned;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -460,6 +533,143 @@ module tb_tracker;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Atomic model
+  // ---------------------------------------------------------------------------
+
+  // Values at the sign and carry boundaries, else random
+  function automatic logic [63:0] edge_value(input lhn_atomic_size_e size);
+    logic [63:0] value;
+    case (rand_range(
+        0, 9
+    ))
+      0: value = 64'h0;
+      1: value = 64'h1;
+      2: value = '1;
+      3: value = (size == ATOMIC_SIZE_64) ? 64'h7FFF_FFFF_FFFF_FFFF : 64'h7FFF_FFFF;
+      4: value = (size == ATOMIC_SIZE_64) ? 64'h8000_0000_0000_0000 : 64'h8000_0000;
+      5: value = (size == ATOMIC_SIZE_64) ? 64'hFFFF_FFFF_FFFF_FFFE : 64'hFFFF_FFFE;
+      default: value = {rand32(), rand32()};
+    endcase
+    return (size == ATOMIC_SIZE_64) ? value : {32'h0, value[31:0]};
+  endfunction
+
+  function automatic void pick_atomic(input int t);
+    int bytes;
+    txns[t].atomic_op   = lhn_atomic_op_e'(rand_range(0, 9));
+    txns[t].atomic_size = chance(50) ? ATOMIC_SIZE_64 : ATOMIC_SIZE_32;
+    bytes               = (txns[t].atomic_size == ATOMIC_SIZE_64) ? 8 : 4;
+    txns[t].offset      = rand_range(0, 64 / bytes - 1) * bytes;
+    txns[t].operand     = {rand32(), rand32(), rand32(), rand32()};
+    if (chance(50)) begin
+      if (txns[t].atomic_size == ATOMIC_SIZE_64) begin
+        txns[t].operand[63:0] = edge_value(ATOMIC_SIZE_64);
+      end else begin
+        txns[t].operand[31:0] = 32'(edge_value(ATOMIC_SIZE_32));
+      end
+    end
+  endfunction
+
+  // Base data for an atomic often holds the operand or a boundary value, so that CAS
+  // succeeds and equal or signed-boundary comparisons occur
+  function automatic logic [255:0] plant(input int t, input int beat, input logic [255:0] data);
+    logic [255:0] value;
+    logic [ 63:0] word;
+    int           bytes;
+    int           start;
+    value = data;
+    if ((txns[t].opcode != OP_ATOMIC) || (beat != txns[t].offset / 32) || chance(40)) begin
+      return value;
+    end
+    bytes = (txns[t].atomic_size == ATOMIC_SIZE_64) ? 8 : 4;
+    start = txns[t].offset % 32;
+    word  = chance(50) ? txns[t].operand[63:0] : edge_value(txns[t].atomic_size);
+    for (int byte_index = 0; byte_index < bytes; byte_index++) begin
+      value[(start+byte_index)*8+:8] = word[byte_index*8+:8];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [63:0] atomic_value(input lhn_atomic_op_e op,
+                                               input lhn_atomic_size_e size, input logic [63:0] old,
+                                               input logic [127:0] operand, output bit store);
+    logic [63:0] mask;
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [63:0] swap;
+    bit          signed_less;
+    bit          unsigned_less;
+    mask  = (size == ATOMIC_SIZE_64) ? '1 : 64'hFFFF_FFFF;
+    a     = old & mask;
+    b     = operand[63:0] & mask;
+    swap  = (size == ATOMIC_SIZE_64) ? operand[127:64] : {32'h0, operand[63:32]};
+    store = 1'b1;
+    if (size == ATOMIC_SIZE_64) begin
+      signed_less = $signed(a) < $signed(b);
+    end else begin
+      signed_less = $signed(a[31:0]) < $signed(b[31:0]);
+    end
+    unsigned_less = a < b;
+    case (op)
+      ATOMIC_ADD:  return (a + b) & mask;
+      ATOMIC_AND:  return a & b;
+      ATOMIC_OR:   return a | b;
+      ATOMIC_XOR:  return a ^ b;
+      ATOMIC_SMAX: return signed_less ? b : a;
+      ATOMIC_SMIN: return signed_less ? a : b;
+      ATOMIC_UMAX: return unsigned_less ? b : a;
+      ATOMIC_UMIN: return unsigned_less ? a : b;
+      ATOMIC_SWAP: return b;
+      default: begin
+        store = (a == b);
+        return store ? swap : a;
+      end
+    endcase
+  endfunction
+
+  // Runs the atomic on the buffer model once every base beat has arrived
+  function automatic void atomic_apply(input int t);
+    int          beat;
+    int          start;
+    int          bytes;
+    bit          store;
+    logic [63:0] old;
+    logic [63:0] value;
+    if (txns[t].atomic_applied) begin
+      return;
+    end
+    txns[t].atomic_applied = 1'b1;
+    beat = txns[t].offset / 32;
+    start = txns[t].offset % 32;
+    bytes = (txns[t].atomic_size == ATOMIC_SIZE_64) ? 8 : 4;
+    old = '0;
+    for (int byte_index = 0; byte_index < bytes; byte_index++) begin
+      old[byte_index*8+:8] = txns[t].buf_data[beat][(start+byte_index)*8+:8];
+      if (!txns[t].buf_valid[beat][start+byte_index]) begin
+        fail($sformatf("atomic txn %0d ran before its base byte %0d arrived", t, start + byte_index
+             ));
+      end
+    end
+    txns[t].old_value = old;
+    txns[t].old_poison = txns[t].buf_poison[beat][start/8] || txns[t].mem_err;
+    value = atomic_value(txns[t].atomic_op, txns[t].atomic_size, old, txns[t].operand, store);
+    if (txns[t].atomic_op == ATOMIC_CAS) begin
+      if (store) atomic_cas_match++;
+      else atomic_cas_miss++;
+    end
+    if (!txns[t].atomic_deferred) atomic_direct++;
+    else if (txns[t].snoop_data) atomic_owner_data++;
+    else atomic_owner_empty++;
+    if (txns[t].mem_err) atomic_mem_err++;
+    if (txns[t].old_poison) atomic_poisoned++;
+    if (store) begin
+      for (int byte_index = 0; byte_index < bytes; byte_index++) begin
+        txns[t].buf_data[beat][(start+byte_index)*8+:8] = value[byte_index*8+:8];
+        txns[t].buf_written[beat][start+byte_index]     = 1'b1;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Transaction completion
   // ---------------------------------------------------------------------------
 
@@ -484,6 +694,11 @@ module tb_tracker;
     end
   endfunction
 
+  // A failed memory read needs a completion pass to fix the SF, which atomics never change
+  function automatic bit completion_needed(input int t);
+    return txns[t].need_complete || (txns[t].mem_err && (txns[t].opcode != OP_ATOMIC));
+  endfunction
+
   function automatic void event_done(input int t);
     if (txns[t].events_left <= 0) begin
       fail($sformatf("txn %0d plan %0d: unexpected extra event", t, txns[t].plan));
@@ -492,7 +707,7 @@ module tb_tracker;
     txns[t].events_left--;
     progress();
     if (txns[t].events_left == 0) begin
-      if ((txns[t].need_complete || txns[t].mem_err) && !txns[t].completion_done) begin
+      if (completion_needed(t) && !txns[t].completion_done) begin
         txns[t].completion_expected = 1'b1;
       end else begin
         finalize(t);
@@ -504,7 +719,7 @@ module tb_tracker;
   // which can be before that response reaches the test's end of the link
   function automatic bit only_response_left(input int t);
     return (t >= 0) && !txns[t].final_done && (txns[t].events_left == 1) && txns[t].expect_final &&
-           (!(txns[t].need_complete || txns[t].mem_err) || txns[t].completion_done);
+           (!completion_needed(t) || txns[t].completion_done);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -521,7 +736,7 @@ module tb_tracker;
       item.beat   = beat;
       item.err    = txns[t].mem_err;
       item.poison = txns[t].mem_err ? 4'hF : (chance(10) ? 4'(rand32()) : 4'h0);
-      item.data   = rand_data();
+      item.data   = plant(t, beat, rand_data());
       item.last   = (beat == 1);
       if (txns[t].fill == FILL_MEM) begin
         mem_q.push_back(item);
@@ -542,7 +757,7 @@ module tb_tracker;
         item.beat   = beat;
         item.be     = '1;
         item.poison = chance(10);
-        item.data   = rand_data();
+        item.data   = plant(t, beat, rand_data());
         dat_q.push_back(item);
       end
       txns[t].snoop_beats_left = 2;
@@ -591,7 +806,7 @@ module tb_tracker;
         OP_WR_UNIQUE_PTL:  txns[t].plan = PLAN_WRITE_MERGE;
         OP_WR_UNIQUE_FULL: txns[t].plan = PLAN_WRITE_FULL;
         OP_READ_ONCE:      txns[t].plan = PLAN_READ_ONCE;
-        OP_ATOMIC:         txns[t].plan = chance(50) ? PLAN_ATOMIC_GO : PLAN_ATOMIC_ERROR;
+        OP_ATOMIC:         txns[t].plan = chance(85) ? PLAN_ATOMIC_GO : PLAN_ATOMIC_ERROR;
         default:           txns[t].plan = PLAN_READ_SLC;
       endcase
     end
@@ -749,11 +964,38 @@ module tb_tracker;
         txns[t].events_left  = 1;
       end
       PLAN_ATOMIC_GO: begin
+        // A1 and A2 read the base at lookup. A3 and A4 snoop the owner and leave the
+        // write and any base read to the completion pass.
         value.resp               = RESP_WR_GO;
         txns[t].expect_go        = 1'b1;
-        txns[t].expect_dout      = 1'b1;
         txns[t].write_beats_left = 1;
-        txns[t].events_left      = 3;
+        txns[t].atomic_deferred  = chance(35);
+        if (txns[t].atomic_deferred) begin
+          value.snoop_sent      = 1'b1;
+          value.data_src        = SRC_SNOOP;
+          value.slc_way_valid   = chance(50);
+          value.slc_way         = 4'(txns[t].slc_way);
+          txns[t].need_complete = 1'b1;
+          txns[t].snoop         = 1'b1;
+          txns[t].snoop_data    = chance(50);
+          txns[t].fill          = txns[t].snoop_data ? FILL_SNOOP : FILL_NONE;
+          txns[t].events_left   = 3;
+          schedule_snoop(t);
+        end else begin
+          value.snoop_sent      = chance(30);
+          txns[t].need_complete = 1'b0;
+          txns[t].snoop         = value.snoop_sent;
+          txns[t].expect_dout   = 1'b1;
+          atomic_write_plan(t, value);
+          txns[t].events_left = 5 + (txns[t].snoop ? 1 : 0);
+          txns[t].fill_after_write = chance(50);
+          if (!txns[t].fill_after_write) begin
+            schedule_fill(t, plan_base + rand_range(0, 3));
+          end
+          if (txns[t].snoop) begin
+            schedule_snoop(t);
+          end
+        end
       end
       default: begin
         // Back-invalidation: snoop the holders, write back dirty data, then a completion pass
@@ -772,6 +1014,58 @@ module tb_tracker;
       end
     endcase
     value.need_complete = txns[t].need_complete;
+    if (value.slc_way_valid) begin
+      txns[t].slc_recorded     = 1'b1;
+      txns[t].slc_record_cycle = plan_base - 1;
+    end
+    return value;
+  endfunction
+
+  // The base source and the destination of an atomic's line
+  function automatic void atomic_write_plan(input int t, inout lhn_pass_result_t value);
+    txns[t].fill    = chance(knob_mem_fill_percent) ? FILL_MEM : FILL_DA;
+    value.data_src  = (txns[t].fill == FILL_MEM) ? SRC_MEM : SRC_SLC;
+    txns[t].mem_err = (txns[t].fill == FILL_MEM) && chance(knob_mem_err_percent);
+    if (chance(20)) begin
+      value.mem_write       = 1'b1;
+      txns[t].expect_mem_wr = 1'b1;
+    end else begin
+      value.slc_fill       = 1'b1;
+      value.slc_way_valid  = 1'b1;
+      value.slc_way        = 4'(txns[t].slc_way);
+      txns[t].expect_da_wr = 1'b1;
+    end
+  endfunction
+
+  // Completion pass of A3 and A4: the line's way, and the base read when the owner sent none
+  function automatic lhn_pass_result_t atomic_completion(input int t, input logic [5:0] entry);
+    lhn_pass_result_t value;
+    plan_base   = now + ResultLatency + 1;
+    value       = '0;
+    value.kind  = PASS_COMPLETE;
+    value.entry = entry;
+    value.grant = CS_I;
+    if (!txns[t].slc_recorded) begin
+      txns[t].slc_way = rand_range(0, 15);
+    end
+    txns[t].expect_dout     = 1'b1;
+    txns[t].completion_done = 1'b1;
+    if (txns[t].snoop_data) begin
+      if (chance(20)) begin
+        value.mem_write       = 1'b1;
+        txns[t].expect_mem_wr = 1'b1;
+      end else begin
+        value.slc_fill       = 1'b1;
+        value.slc_way_valid  = 1'b1;
+        value.slc_way        = 4'(txns[t].slc_way);
+        txns[t].expect_da_wr = 1'b1;
+      end
+      txns[t].events_left = 2;
+    end else begin
+      atomic_write_plan(t, value);
+      txns[t].events_left = 3;
+      schedule_fill(t, plan_base + rand_range(0, 3));
+    end
     if (value.slc_way_valid) begin
       txns[t].slc_recorded     = 1'b1;
       txns[t].slc_record_cycle = plan_base - 1;
@@ -918,8 +1212,10 @@ module tb_tracker;
         return;
       end
       t = entry_txn[pass.entry];
-      if (!(txns[t].need_complete || txns[t].mem_err) || txns[t].final_done ||
-          !((txns[t].events_left == 0) || ((txns[t].events_left == 1) && txns[t].expect_final))) begin
+      if (!completion_needed(
+              t
+          ) || txns[t].final_done || !((txns[t].events_left == 0) ||
+                                       ((txns[t].events_left == 1) && txns[t].expect_final))) begin
         fail($sformatf(
              "completion pass for txn %0d (plan %0d, events left %0d, final %0d, snoop %0d/%0d fill %0d err %0d go %0d final %0d da %0d writes %0d) before its work is done",
              t,
@@ -958,9 +1254,13 @@ module tb_tracker;
                                 (pass.txn_id != 6'(txns[t].txn_id))))) begin
         fail($sformatf("completion pass for txn %0d carries another request", t));
       end
-      item.value.kind  = PASS_COMPLETE;
-      item.value.entry = pass.entry;
-      completion_q.push_back('{txn: t, due: now + ResultLatency});
+      if (txns[t].plan == PLAN_ATOMIC_GO) begin
+        item.value = atomic_completion(t, pass.entry);
+      end else begin
+        item.value.kind  = PASS_COMPLETE;
+        item.value.entry = pass.entry;
+        completion_q.push_back('{txn: t, due: now + ResultLatency});
+      end
     end
     result_q.push_back(item);
   endfunction
@@ -988,6 +1288,10 @@ module tb_tracker;
       item.beat   = beat;
       item.data   = rand_data();
       item.poison = chance(5);
+      if (txns[t].plan == PLAN_ATOMIC_GO) begin
+        item.data[127:0] = txns[t].operand;
+        item.poison      = 1'b0;
+      end
       if (txns[t].plan == PLAN_WRITE_MERGE) begin
         item.be = chance(10) ? 32'h0 : rand32();
       end else begin
@@ -1104,6 +1408,45 @@ module tb_tracker;
     endcase
   endfunction
 
+  // The old value is right-aligned with be over its bytes, and carries the word's poison
+  function automatic void check_old_value(input int t);
+    logic [ 31:0] be;
+    logic [255:0] data;
+    if (!txns[t].expect_dout || (dout_beat.tgt_port != 5'(txns[t].port)) ||
+        (dout_beat.txn_id != 6'(txns[t].txn_id)) || (dout_beat.opcode != DAT_READ) ||
+        (dout_beat.beat != 1'b0)) begin
+      fail($sformatf("unexpected old-value beat for atomic txn %0d", t));
+    end
+    if (txns[t].snoop && !txns[t].snp_done_sent) begin
+      fail($sformatf("atomic txn %0d returned its old value before its snoops completed", t));
+    end
+    atomic_apply(t);
+    be   = (txns[t].atomic_size == ATOMIC_SIZE_64) ? 32'hFF : 32'hF;
+    data = {192'h0, txns[t].old_value};
+    if ((dout_beat.be != be) || (dout_beat.resp_err != txns[t].mem_err) ||
+        (dout_beat.poison != txns[t].old_poison) ||
+        (!txns[t].mem_err && !txns[t].old_poison && (dout_beat.data != data)) ||
+        ((dout_beat.data & ~{192'h0, {32{be[7]}}, 32'hFFFF_FFFF}) != '0)) begin
+      fail($sformatf(
+           "atomic txn %0d op %0d size %0d offset %0d: old value %h be %h err %0d poison %0d, expected %h be %h err %0d poison %0d",
+           t,
+           txns[t].atomic_op,
+           txns[t].atomic_size,
+           txns[t].offset,
+           dout_beat.data[63:0],
+           dout_beat.be,
+           dout_beat.resp_err,
+           dout_beat.poison,
+           txns[t].old_value,
+           be,
+           txns[t].mem_err,
+           txns[t].old_poison
+           ));
+    end
+    txns[t].expect_dout = 1'b0;
+    event_done(t);
+  endfunction
+
   function automatic void observe_dout();
     int t;
     int beat;
@@ -1115,17 +1458,13 @@ module tb_tracker;
       return;
     end
     beat = int'(dout_beat.beat);
+    if (txns[t].plan == PLAN_ATOMIC_GO) begin
+      check_old_value(t);
+      return;
+    end
     if (!txns[t].expect_dout || (dout_beat.tgt_port != 5'(txns[t].port)) || (dout_beat.be != '1) ||
         (dout_beat.txn_id != 6'(txns[t].txn_id)) || (dout_beat.opcode != DAT_READ)) begin
       fail($sformatf("unexpected DAT out beat for txn %0d", t));
-    end
-    if (txns[t].plan == PLAN_ATOMIC_GO) begin
-      if (!dout_beat.resp_err || (beat != 0)) begin
-        fail($sformatf("atomic txn %0d returned without resp_err", t));
-      end
-      txns[t].expect_dout = 1'b0;
-      event_done(t);
-      return;
     end
     if (beat != txns[t].dout_beats) begin
       fail($sformatf("txn %0d DAT out beats out of order", t));
@@ -1156,6 +1495,9 @@ module tb_tracker;
       return;
     end
     beat = int'(da_wr.beat);
+    if (txns[t].plan == PLAN_ATOMIC_GO) begin
+      atomic_apply(t);
+    end
     if (!txns[t].expect_da_wr || (beat != txns[t].da_wr_beats)) begin
       fail($sformatf("unexpected data array write beat %0d for txn %0d", beat, t));
     end
@@ -1200,6 +1542,9 @@ module tb_tracker;
       return;
     end
     beat = int'(mem_wr.beat);
+    if (txns[t].plan == PLAN_ATOMIC_GO) begin
+      atomic_apply(t);
+    end
     if (!txns[t].expect_mem_wr || (beat != txns[t].mem_wr_beats) || (mem_wr.line_addr != txns[t].line)) begin
       fail($sformatf("unexpected memory write beat %0d for txn %0d", beat, t));
     end
@@ -1263,7 +1608,8 @@ module tb_tracker;
       end
       if (txns[t].write_beats_left == 0) begin
         event_done(t);
-        if ((txns[t].plan == PLAN_WRITE_MERGE) && txns[t].fill_after_write) begin
+        if (((txns[t].plan == PLAN_WRITE_MERGE) || (txns[t].plan == PLAN_ATOMIC_GO)) &&
+            txns[t].fill_after_write) begin
           schedule_fill(t, now + rand_range(1, 5));
         end
       end
@@ -1368,6 +1714,14 @@ module tb_tracker;
         if (roll < 90) return OP_ATOMIC;
         return OP_READ_ONCE;
       end
+      3: begin
+        // Atomics among the requests that share their line buffer paths
+        if (roll < 55) return OP_ATOMIC;
+        if (roll < 70) return OP_RD_UNIQUE;
+        if (roll < 80) return OP_WR_UNIQUE_PTL;
+        if (roll < 90) return OP_WB_DIRTY;
+        return OP_RD_SHARED;
+      end
       2: begin
         // Evictions mixed with reads, for both retry classes
         if (roll < 35) return OP_RD_UNIQUE;
@@ -1422,6 +1776,9 @@ module tb_tracker;
     port_outstanding[port]++;
     line_inflight[line_index]++;
     live_txn[port*64+txn_id] = t;
+    if (opcode == OP_ATOMIC) begin
+      pick_atomic(t);
+    end
     req_q.push_back('{txn: t, resend: 1'b0, due: now});
     issued++;
     return t;
@@ -1588,14 +1945,17 @@ module tb_tracker;
       if ((t < 0) || (t >= txn_count)) begin
         fail($sformatf("request queue holds unknown txn %0d", t));
       end
-      req_valid        <= 1'b1;
-      req_msg.req.addr <= {txns[t].line, 6'((txns[t].txn_id % 8) * 8)};
+      req_valid <= 1'b1;
+      req_msg.req.addr <= {
+        txns[t].line,
+        (txns[t].opcode == OP_ATOMIC) ? 6'(txns[t].offset) : 6'((txns[t].txn_id % 8) * 8)
+      };
       if (!req_q[0].resend && (txns[t].valid_cycle == 0)) begin
         txns[t].valid_cycle = next;
       end
       req_msg.req.opcode      <= txns[t].opcode;
-      req_msg.req.atomic_op   <= ATOMIC_ADD;
-      req_msg.req.atomic_size <= ATOMIC_SIZE_64;
+      req_msg.req.atomic_op   <= txns[t].atomic_op;
+      req_msg.req.atomic_size <= txns[t].atomic_size;
       req_msg.req.txn_id      <= 6'(txns[t].txn_id);
       req_msg.req.resend      <= req_q[0].resend;
       req_msg.src_port        <= 5'(txns[t].port);
@@ -1698,7 +2058,7 @@ module tb_tracker;
       event_item_t item;
       item = mem_done_q.pop_front();
       t    = item.txn;
-      if (txns[t].expect_mem_wr) begin
+      if (txns[t].expect_mem_wr && (txns[t].mem_wr_beats == 2)) begin
         mem_wr_done_valid <= 1'b1;
         mem_wr_done_entry <= 6'(txns[t].entry);
       end else begin
@@ -1859,6 +2219,17 @@ module tb_tracker;
       generate_traffic();
       drive_next();
       if (now - last_progress > WatchdogCycles) begin
+        for (int index = 0; index < txn_count; index++) begin
+          if (txns[index].presented && !txns[index].final_done) begin
+            $display(
+                "stuck txn %0d plan %0d entry %0d events left %0d go %0d dout %0d da %0d/%0d mem %0d/%0d writes %0d snoop %0d/%0d fill %0d completion %0d/%0d",
+                index, txns[index].plan, txns[index].entry, txns[index].events_left,
+                txns[index].expect_go, txns[index].expect_dout, txns[index].expect_da_wr,
+                txns[index].da_wr_beats, txns[index].expect_mem_wr, txns[index].mem_wr_beats,
+                txns[index].write_beats_left, txns[index].snoop, txns[index].snp_done_sent,
+                txns[index].fill, txns[index].completion_expected, txns[index].completion_done);
+          end
+        end
         $fatal(1, "watchdog: no progress for %0d cycles, %0d of %0d finished", WatchdogCycles,
                finals, txn_count);
       end
@@ -2441,6 +2812,25 @@ module tb_tracker;
         knob_mem_ready       = 50;
         drain("buffer");
       end
+      "atomic": begin
+        // Atomics in chains on few lines, every base source and both fill orders
+        knob_requests        = 2000;
+        knob_lines           = 6;
+        knob_ports           = 17;
+        knob_outstanding     = 3;
+        knob_issue_percent   = 70;
+        knob_mix             = 3;
+        knob_mem_err_percent = 10;
+        knob_dout_ready      = 60;
+        knob_da_ready        = 50;
+        knob_mem_ready       = 50;
+        drain("atomic");
+        if ((atomic_direct == 0) || (atomic_owner_data == 0) || (atomic_owner_empty == 0) ||
+            (atomic_cas_match == 0) || (atomic_cas_miss == 0) || (atomic_mem_err == 0) ||
+            (atomic_poisoned == 0)) begin
+          fail("an atomic case was never reached");
+        end
+      end
       "backpressure": begin
         knob_requests      = 1500;
         knob_lines         = 8;
@@ -2468,6 +2858,10 @@ module tb_tracker;
     $display(
         "test %s: %0d transactions, %0d lookups, %0d retries, %0d grants, %0d query checks, %0d cycles",
         test_name, txn_count, lookups, retry_count, grant_count, query_checks, now);
+    $display(
+        "atomics: %0d base at lookup, %0d owner data, %0d owner without data, CAS %0d matched %0d failed, %0d memory errors, %0d poisoned",
+        atomic_direct, atomic_owner_data, atomic_owner_empty, atomic_cas_match, atomic_cas_miss,
+        atomic_mem_err, atomic_poisoned);
     if (errors != 0) begin
       $fatal(1, "%0d checks failed", errors);
     end
