@@ -212,6 +212,9 @@ Write beat      Writes its enabled bytes and marks them written and valid.
                 It always overwrites.
 Fill beat       Writes only bytes neither written nor valid, and marks them
                 valid (owner data, SLC data or memory data).
+Atomic result   Writes the result bytes as a write beat (none for a failed
+                CAS), and puts the old value in the operand register in
+                place of the operand.
 Memory error    Marks every word poisoned and sets the entry's memory-error
                 flag.
 ==============  =============================================================
@@ -364,11 +367,37 @@ Write errors and poisoned data sent to memory are reported as events.
 Atomics unit
 ------------
 
-The atomics unit takes the base line from the entry's buffer and the
-operand from the operand register, executes one operation in two pipelined
-cycles, returns the old value in one beat and writes the new line back into
-the buffer for the SLC write. A poisoned base word gives a poisoned old
-value and a poisoned result.
+The atomics unit executes one operation per cycle in three pipelined
+stages. The first adds and compares the low 32 bits of the old value and
+the operand, the second completes the high 32 bits with the carry and the
+low comparison, selects the result by operation and merges it into the
+beat, and the third holds the result for the tracker. A 32-bit add takes
+about 1.1 ns of the 2.083 ns period at the slow corner, so the 64-bit add
+and the 65-bit signed or unsigned comparison are split at bit 32.
+
+An atomic runs in the last round of its entry, once WR_GO has been sent,
+the operand has arrived, every snoop has been answered and the base line is
+in the buffer. The tracker then reads the beat that holds the operand's
+word and the operand register in the same cycle, through the buffer's read
+port, and sends both to the unit. A request is sent only when the unit has
+room, which a count of the three stages guarantees, so the unit never
+stalls the read port. The result beat is written back into the buffer
+ahead of DAT in and memory fills, and the old value replaces the operand in
+the operand register. The old-value beat and the SLC or memory write of the
+line then leave in parallel, and the entry frees when the write is done.
+
+In rows A1 and A2 the lookup reads the base from the SLC or memory and
+takes the SLC way as a partial write does. In rows A3 and A4 the lookup
+sends INV_DATA to the owner and INV to the other holders, sends WR_GO once
+they have answered, and locks the hit way only. The completion pass that
+follows takes the hit way or a new way for the line and, when the owner
+answered without data, reads the base from the SLC or memory. The base is
+therefore never read beside an owner that may hold newer data.
+
+The old-value beat carries the poison of the base word, and resp_err with
+poison when the base came from a failed memory read. A poisoned base word
+stays poisoned under the result, because the unit writes the result with
+the word's poison.
 
 ==================
 I/O coherence port

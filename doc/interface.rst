@@ -708,11 +708,11 @@ An ATOMIC address is the byte address of its operand and must be aligned to
 right-aligned in ``data[63:0]``, or ``data[31:0]`` for 32 bits, whatever the
 address. For CAS, ``data[63:0]`` (``data[31:0]``) holds the compare value
 and ``data[127:64]`` (``data[63:32]``) the swap value. The operand beat's be
-is ignored. The old-value beat returns the old value right-aligned in
-``data[63:0]`` (``data[31:0]``), with be set for bytes 0 to 7 (0 to 3) and
-all other data bits zero. The line is written whether or not a CAS
-matches. Bytes are little endian, and a 64-bit word of the line occupies
-bytes 8w to 8w + 7.
+and poison are ignored. The old-value beat returns the old value
+right-aligned in ``data[63:0]`` (``data[31:0]``), with be set for bytes 0 to
+7 (0 to 3), all other data bits zero and state I. The line is written
+whether or not a CAS matches. Bytes are little endian, and a 64-bit word of
+the line occupies bytes 8w to 8w + 7.
 
 Retry and credit grants
 -----------------------
@@ -1154,10 +1154,13 @@ answers, R then sends its data, and the response follows the write.
      - u's data if u returned data, else SLC/mem
 
 Base data from an owner replaces base data from the SLC or memory whichever
-arrives first, and neither replaces a byte that R has written.
+arrives first, and neither replaces a byte that R has written. An ATOMIC in
+rows A3 and A4 reads the SLC or memory only after the owner has answered
+without data, and takes the SLC way for its line at that point.
 WR_UNIQUE_PTL and WR_UNIQUE_FULL are answered with COMP. An ATOMIC is
-answered with its old-value beat, computed from the base data, and the new
-line is written to the SLC. In row W6 a dirty owner's data is discarded,
+answered with its old-value beat, computed from the base data once every
+snoop has been answered and the operand has arrived, and the new line is
+written to the SLC. In row W6 a dirty owner's data is discarded,
 because every byte is overwritten.
 
 READ_ONCE
