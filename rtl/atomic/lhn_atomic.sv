@@ -66,12 +66,13 @@ module lhn_atomic
   } low_t;
 
   typedef struct packed {
-    logic [ENTRY_WIDTH-1:0]    entry;
-    logic [WORD_WIDTH-1:0]     old_value;
-    logic                      old_poison;
-    logic [DATA_WIDTH-1:0]     new_data;
-    logic [BE_WIDTH-1:0]       new_be;
-    logic [WORDS_PER_BEAT-1:0] new_poison;
+    logic [ENTRY_WIDTH-1:0] entry;
+    logic [WORD_WIDTH-1:0]  old_value;
+    logic                   old_poison;
+    logic [WORD_WIDTH-1:0]  lane;
+    logic                   store;
+    logic [BE_WIDTH-1:0]    bytes;
+    logic [DATA_WIDTH-1:0]  data;
   } result_t;
 
   logic                         accept_p0;
@@ -269,21 +270,15 @@ module lhn_atomic
     result_p2            = '0;
     result_p2.entry      = align_p2.entry;
     result_p2.old_poison = align_p2.poison;
-    result_p2.new_be     = store_p2 ? align_p2.bytes : '0;
+    result_p2.lane       = lane_p2;
+    result_p2.store      = store_p2;
+    result_p2.bytes      = align_p2.bytes;
+    result_p2.data       = align_p2.data;
 
     if (align_p2.size == ATOMIC_SIZE_64) begin
       result_p2.old_value = align_p2.old_value[WORD_WIDTH-1:0];
     end else begin
       result_p2.old_value = {{HalfWidth{1'b0}}, align_p2.old_value[HalfWidth-1:0]};
-    end
-
-    for (int byte_index = 0; byte_index < BE_WIDTH; byte_index++) begin
-      result_p2.new_data[byte_index*8+:8] = align_p2.bytes[byte_index] ?
-          lane_p2[(byte_index%WordBytes)*8+:8] : align_p2.data[byte_index*8+:8];
-    end
-
-    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-      result_p2.new_poison[word] = align_p2.poison && |result_p2.new_be[word*WordBytes+:WordBytes];
     end
   end
 
@@ -297,12 +292,22 @@ module lhn_atomic
   // Results
   // ---------------------------------------------------------------------------
 
+  // The merge into the beat follows the result register, off the arithmetic path
   assign atomic_trk_rsp_valid      = valid_p3;
   assign atomic_trk_rsp_entry      = result_p3.entry;
   assign atomic_trk_rsp_old_data   = {{(DATA_WIDTH - WORD_WIDTH) {1'b0}}, result_p3.old_value};
   assign atomic_trk_rsp_old_poison = result_p3.old_poison;
-  assign atomic_trk_rsp_new_data   = result_p3.new_data;
-  assign atomic_trk_rsp_new_be     = result_p3.new_be;
-  assign atomic_trk_rsp_new_poison = result_p3.new_poison;
+  assign atomic_trk_rsp_new_be     = result_p3.store ? result_p3.bytes : '0;
+
+  always_comb begin
+    for (int byte_index = 0; byte_index < BE_WIDTH; byte_index++) begin
+      atomic_trk_rsp_new_data[byte_index*8+:8] = result_p3.bytes[byte_index] ?
+          result_p3.lane[(byte_index%WordBytes)*8+:8] : result_p3.data[byte_index*8+:8];
+    end
+    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+      atomic_trk_rsp_new_poison[word] = result_p3.old_poison &&
+                                        |atomic_trk_rsp_new_be[word*WordBytes+:WordBytes];
+    end
+  end
 
 endmodule
