@@ -553,8 +553,19 @@ module tb_tracker;
     return (size == ATOMIC_SIZE_64) ? value : {32'h0, value[31:0]};
   endfunction
 
+  function automatic bit known_txn(input int t, input string what);
+    if ((t < 0) || (t >= txn_count)) begin
+      fail($sformatf("%s for unknown txn %0d", what, t));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic void pick_atomic(input int t);
     int bytes;
+    if (!known_txn(t, "atomic request")) begin
+      return;
+    end
     txns[t].atomic_op   = lhn_atomic_op_e'(rand_range(0, 9));
     txns[t].atomic_size = chance(50) ? ATOMIC_SIZE_64 : ATOMIC_SIZE_32;
     bytes               = (txns[t].atomic_size == ATOMIC_SIZE_64) ? 8 : 4;
@@ -577,7 +588,11 @@ module tb_tracker;
     int           bytes;
     int           start;
     value = data;
-    if ((txns[t].opcode != OP_ATOMIC) || (beat != txns[t].offset / 32) || chance(40)) begin
+    if (!known_txn(
+            t, "base data"
+        ) || (txns[t].opcode != OP_ATOMIC) || (beat != txns[t].offset / 32) || chance(
+            40
+        )) begin
       return value;
     end
     bytes = (txns[t].atomic_size == ATOMIC_SIZE_64) ? 8 : 4;
@@ -628,7 +643,7 @@ module tb_tracker;
 
   // Runs the atomic on the buffer model once every base beat has arrived
   function automatic void atomic_apply(input int t);
-    int          beat;
+    bit          beat;
     int          start;
     int          bytes;
     bit          store;
@@ -638,7 +653,7 @@ module tb_tracker;
       return;
     end
     txns[t].atomic_applied = 1'b1;
-    beat = txns[t].offset / 32;
+    beat = txns[t].offset >= 32;
     start = txns[t].offset % 32;
     bytes = (txns[t].atomic_size == ATOMIC_SIZE_64) ? 8 : 4;
     old = '0;
@@ -696,6 +711,9 @@ module tb_tracker;
 
   // A failed memory read needs a completion pass to fix the SF, which atomics never change
   function automatic bit completion_needed(input int t);
+    if (!known_txn(t, "completion check")) begin
+      return 1'b0;
+    end
     return txns[t].need_complete || (txns[t].mem_err && (txns[t].opcode != OP_ATOMIC));
   endfunction
 
@@ -1023,6 +1041,9 @@ module tb_tracker;
 
   // The base source and the destination of an atomic's line
   function automatic void atomic_write_plan(input int t, inout lhn_pass_result_t value);
+    if (!known_txn(t, "atomic plan")) begin
+      return;
+    end
     txns[t].fill    = chance(knob_mem_fill_percent) ? FILL_MEM : FILL_DA;
     value.data_src  = (txns[t].fill == FILL_MEM) ? SRC_MEM : SRC_SLC;
     txns[t].mem_err = (txns[t].fill == FILL_MEM) && chance(knob_mem_err_percent);
