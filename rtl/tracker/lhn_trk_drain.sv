@@ -328,12 +328,16 @@ module lhn_trk_drain
   // Atomic requests
   // ---------------------------------------------------------------------------
 
-  assign trk_atomic_req_valid   = out_push[ReaderAtomic];
-  assign trk_atomic_req_entry   = r1_job_q.entry;
-  assign trk_atomic_req_op      = r1_job_q.atomic_op;
-  assign trk_atomic_req_size    = r1_job_q.atomic_size;
-  assign trk_atomic_req_offset  = r1_job_q.offset[$clog2(BE_WIDTH)-1:0];
-  assign trk_atomic_req_beat    = read_data;
+  assign trk_atomic_req_valid  = out_push[ReaderAtomic];
+  assign trk_atomic_req_entry  = r1_job_q.entry;
+  assign trk_atomic_req_op     = r1_job_q.atomic_op;
+  assign trk_atomic_req_size   = r1_job_q.atomic_size;
+  assign trk_atomic_req_offset = r1_job_q.offset[$clog2(BE_WIDTH)-1:0];
+  // A failed memory read poisons the word even when only the other beat failed
+  always_comb begin
+    trk_atomic_req_beat        = read_data;
+    trk_atomic_req_beat.poison = read_data.poison | {WORDS_PER_BEAT{r1_job_q.error}};
+  end
   assign trk_atomic_req_operand = read_operand_data[2*WORD_WIDTH-1:0];
 
   lhn_fifo #(
