@@ -681,6 +681,7 @@ module tb_tracker;
         txns[t].buf_data[beat][(start+byte_index)*8+:8] = value[byte_index*8+:8];
         txns[t].buf_written[beat][start+byte_index]     = 1'b1;
       end
+      txns[t].buf_poison[beat][start/8] = txns[t].old_poison;
     end
   endfunction
 
@@ -754,8 +755,12 @@ module tb_tracker;
       item.beat   = beat;
       item.err    = txns[t].mem_err;
       item.poison = txns[t].mem_err ? 4'hF : (chance(10) ? 4'(rand32()) : 4'h0);
-      item.data   = plant(t, beat, rand_data());
-      item.last   = (beat == 1);
+      // An atomic's failed read may poison one beat only
+      if (txns[t].mem_err && (txns[t].opcode == OP_ATOMIC) && chance(50)) begin
+        item.poison = 4'h0;
+      end
+      item.data = plant(t, beat, rand_data());
+      item.last = (beat == 1);
       if (txns[t].fill == FILL_MEM) begin
         mem_q.push_back(item);
       end else begin
