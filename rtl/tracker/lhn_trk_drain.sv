@@ -333,6 +333,7 @@ module lhn_trk_drain
   assign trk_atomic_req_op     = r1_job_q.atomic_op;
   assign trk_atomic_req_size   = r1_job_q.atomic_size;
   assign trk_atomic_req_offset = r1_job_q.offset[$clog2(BE_WIDTH)-1:0];
+
   // A failed memory read poisons the word even when only the other beat failed
   always_comb begin
     trk_atomic_req_beat        = read_data;
