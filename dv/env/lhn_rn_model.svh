@@ -24,6 +24,7 @@ class lhn_rn_op;
   longint        first_accept;
   longint        first_beat_cycle;
   longint        done_cycle;
+  longint        wr_go_cycle;
   int            retries;
   int            beats;
   lhn_line_t     rdata;
@@ -81,6 +82,9 @@ class lhn_rn_model;
   bit                 snoop_no_data;
   bit                 allow_stray_snoops;
 
+  // Cycles added to every snoop answer, for directed races
+  int                 snoop_hold;
+
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
@@ -120,6 +124,7 @@ class lhn_rn_model;
   longint             beats_out;
   longint             last_fwd_snoop_cycle;
   longint             last_fwd_beat_cycle;
+  longint             last_snp_resp_cycle;
   longint             store_seq;
 
   function new(int port_id, virtual lhn_rn_if link, lhn_env_cfg env_cfg, lhn_serial_checker line_checker,
@@ -328,6 +333,19 @@ class lhn_rn_model;
     word = int'(rng.below(WORDS_PER_LINE));
     l.data[word*64+:64] = {8'(port), 24'(store_seq), 32'(rng.next())};
     if (rng.chance(30)) l.data[((word + 1) % WORDS_PER_LINE)*64+:64] = rng.next();
+    chk.store(port, line, l.data);
+  endfunction
+
+  // Writes one chosen 64-bit word of a line held in E or M
+  function void store_value(lhn_laddr_t line, int word, bit [63:0] value);
+    lhn_rn_line l;
+    if (!cache.exists(line) || !(cache[line].state inside {CS_E, CS_M})) begin
+      fail($sformatf("store to line %0s, which is not held in E or M", lhn_addr_str(line)));
+      return;
+    end
+    l = cache[line];
+    if (l.state == CS_E) set_state(line, CS_M, $sformatf("port %0d stores", port));
+    l.data[word*64+:64] = value;
     chk.store(port, line, l.data);
   endfunction
 
@@ -674,7 +692,8 @@ class lhn_rn_model;
         ack(o);
       end
       RSPO_WR_GO: begin
-        o.htid = int'(m.htid);
+        o.htid        = int'(m.htid);
+        o.wr_go_cycle = lhn_clock::now;
         if (lhn_is_eviction(o.op)) begin
           lhn_rn_line l;
           l = cache.exists(o.line) ? cache[o.line] : null;
@@ -806,11 +825,14 @@ class lhn_rn_model;
     end
     vif.rn_hn_rsp_valid = 1'b0;
     if (rspi_q.size() > 0 && rspi_credits > 0) begin
-      lhn_rn_op ended;
+      lhn_rn_op  ended;
+      lhn_rspi_t sent;
+      sent                = rspi_q.pop_front();
       vif.rn_hn_rsp_valid = 1'b1;
-      vif.rn_hn_rsp       = rspi_q.pop_front();
+      vif.rn_hn_rsp       = sent;
       ended               = rspi_end.pop_front();
       rspi_credits--;
+      if (sent.opcode == RSPI_SNP_RESP) last_snp_resp_cycle = lhn_clock::now;
       if (ended != null) sent_last(ended);
     end
     vif.rn_hn_dat_valid = 1'b0;
@@ -859,7 +881,7 @@ class lhn_rn_model;
       s       = new();
       s.msg   = vif.hn_rn_snp;
       s.cycle = lhn_clock::now;
-      s.due   = lhn_clock::now + 1 + longint'(rng.below(cfg.snp_delay_max + 1));
+      s.due   = lhn_clock::now + 1 + longint'(snoop_hold) + longint'(rng.below(cfg.snp_delay_max + 1));
       if (snp_q.size() > 0 && s.due < snp_q[snp_q.size()-1].due) s.due = snp_q[snp_q.size()-1].due;
       snp_q.push_back(s);
     end

@@ -315,6 +315,9 @@ package lhn_top_test_pkg;
         "sr2_sf_claim":           sr2_sf_claim();
         "sr3_maint_drain":        sr3_maint_drain();
         "sr4_mem_err_read":       sr4_mem_err_read();
+        "partial_write_over_silent_owner":    partial_write_over_silent_owner();
+        "atomic_over_silent_owner":           atomic_over_silent_owner();
+        "completion_pass_then_same_set_fill": completion_pass_then_same_set_fill();
         "perr_request":           perr_request();
         "perr_message":           perr_message();
         "perr_slice":             perr_slice();
@@ -1158,6 +1161,162 @@ package lhn_top_test_pkg;
       check(status[1], "DONE never set after the B responses");
       env.ref_home.maint_touch(0, 0, 1'b1);
       check_memory_clean(0, 0, 1'b1);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Model counterexamples
+    // -------------------------------------------------------------------------
+
+    // Memory answers reads of the line at once, so that the base data from
+    // memory arrives long before the owner's data
+    function void fast_memory(bit on);
+      cfg.mem_read_lat_min = on ? 1 : 64;
+      cfg.mem_read_lat_max = on ? 1 : 80;
+    endfunction
+
+    // A partial write of a line whose E copy was written silently, from the
+    // I/O port and from a requester port
+    task partial_write_over_silent_owner();
+      for (int variant = 0; variant < 2; variant++) begin
+        lhn_laddr_t  line;
+        lhn_line_t   expected;
+        lhn_rn_op    o;
+        lhn_io_burst w;
+        bit [63:0]   owner_value;
+        bit [63:0]   write_value;
+        longint      go_cycle;
+        longint      answer_cycle;
+        int          prior;
+        line     = fresh_line();
+        expected = env.store.read(line);
+        fast_memory(1'b1);
+        run_op(1, OP_RD_SHARED, line, o);
+        check(o.rstate == CS_E, $sformatf("RD_SHARED of an uncached line granted %0s", o.rstate.name()));
+        owner_value = rng.next();
+        write_value = rng.next();
+        env.rn[1].store_value(line, 0, owner_value);
+        env.rn[1].snoop_hold = 40;
+        prior = hits("W4");
+        if (variant == 0) begin
+          w = env.io.make(1'b1, lhn_addr_of(line) | 48'd32, AXI_BURST_INCR, 3, 0, 1);
+          w.wdata[0][63:0] = write_value;
+          env.io.submit(w);
+          env.wait_burst(w);
+          check(!w.slverr, "I/O partial write answered SLVERR");
+          go_cycle = w.done_cycle;
+        end else begin
+          lhn_line_t data;
+          data          = rng.line();
+          data[256+:64] = write_value;
+          o = env.rn[3].issue_write(line, 1'b0, data, 64'h0000_00FF_0000_0000);
+          env.wait_op(o);
+          check(!o.got_error, "WR_UNIQUE_PTL answered ERROR");
+          go_cycle = o.wr_go_cycle;
+        end
+        answer_cycle = env.rn[1].last_snp_resp_cycle;
+        expect_row("W4", prior);
+        check(env.rn[1].state_of(line) == CS_I, "the silent owner kept its copy after the write");
+        check(go_cycle > answer_cycle, $sformatf("%0s at cycle %0d, before the owner's SNP_RESP at cycle %0d",
+                                                 variant == 0 ? "B response" : "WR_GO", go_cycle, answer_cycle));
+        env.rn[1].snoop_hold = 0;
+        fast_memory(1'b0);
+        run_op(2, OP_RD_SHARED, line, o);
+        expected[63:0]    = owner_value;
+        expected[256+:64] = write_value;
+        check(o.rerr == 0 && o.rdata == expected,
+              $sformatf("read after the partial write returned %0s, expected %0s", lhn_line_str(o.rdata),
+                        lhn_line_str(expected)));
+        release_line(line);
+      end
+    endtask
+
+    task atomic_over_silent_owner();
+      lhn_laddr_t line;
+      lhn_line_t  expected;
+      lhn_rn_op   o;
+      int         prior;
+      line     = fresh_line();
+      expected = env.store.read(line);
+      fast_memory(1'b1);
+      run_op(1, OP_RD_SHARED, line, o);
+      check(o.rstate == CS_E, $sformatf("RD_SHARED of an uncached line granted %0s", o.rstate.name()));
+      env.rn[1].store_value(line, 0, 64'd5);
+      env.rn[1].snoop_hold = 40;
+      prior = hits("A4");
+      o = env.rn[2].issue_atomic(line, 0, ATOMIC_ADD, ATOMIC_SIZE_64, 128'd1);
+      env.wait_op(o);
+      expect_row("A4", prior);
+      check(o.old_value == 64'd5 && !o.old_poison && !o.old_err,
+            $sformatf("ATOMIC ADD returned old value %0h poison %0b resp_err %0b, expected 5", o.old_value,
+                      o.old_poison, o.old_err));
+      env.rn[1].snoop_hold = 0;
+      fast_memory(1'b0);
+      run_op(3, OP_RD_SHARED, line, o);
+      expected[63:0] = 64'd6;
+      check(o.rerr == 0 && o.rdata == expected,
+            $sformatf("read after the atomic returned %0s, expected %0s", lhn_line_str(o.rdata),
+                      lhn_line_str(expected)));
+      release_line(line);
+    endtask
+
+    // Two writebacks into one empty SLC set, the second arriving 0 to 8
+    // cycles after the first one's last data beat
+    task completion_pass_then_same_set_fill();
+      for (int delay = 0; delay <= 8; delay++) begin
+        lhn_laddr_t x;
+        lhn_laddr_t y;
+        lhn_line_t  data_x;
+        lhn_line_t  data_y;
+        lhn_rn_op   wb_x;
+        lhn_rn_op   wb_y;
+        lhn_rn_op   o;
+        longint     beats;
+        bit [9:0]   set;
+        set = 10'h0C3 + 10'(delay * 5);
+        x   = lhn_make_line(1, {4'h0, set}, 28'h0A00);
+        y   = lhn_make_line(1, {4'h1, set}, 28'h0A00);
+        do_op(1, OP_RD_UNIQUE, x);
+        store(1, x);
+        do_op(2, OP_RD_UNIQUE, y);
+        store(2, y);
+        data_x = env.rn[1].cache[x].data;
+        data_y = env.rn[2].cache[y].data;
+
+        // B's request follows A's second data beat by the delay
+        beats = env.rn[1].beats_out;
+        wb_x  = env.rn[1].issue(OP_WB_DIRTY, x);
+        while (env.rn[1].beats_out == beats) env.wait_cycles(1);
+        if (delay > 0) begin
+          env.wait_op(wb_x);
+          env.wait_cycles(delay - 1);
+        end
+        wb_y = env.rn[2].issue(OP_WB_DIRTY, y);
+        env.wait_op(wb_x);
+        env.wait_op(wb_y);
+        check(!wb_x.got_error && !wb_y.got_error, "a writeback was answered ERROR");
+
+        run_op(3, OP_RD_SHARED, x, o);
+        check(o.rdata == data_x, $sformatf("delay %0d: line X read %0s, written %0s", delay,
+                                           lhn_line_str(o.rdata), lhn_line_str(data_x)));
+        run_op(3, OP_RD_SHARED, y, o);
+        check(o.rdata == data_y, $sformatf("delay %0d: line Y read %0s, written %0s", delay,
+                                           lhn_line_str(o.rdata), lhn_line_str(data_y)));
+        release_line(x);
+        release_line(y);
+
+        // Dirty fills of the set push both lines out to memory
+        for (int round = 0; round < 3; round++) begin
+          if (env.store.read(x) == data_x && env.store.read(y) == data_y) break;
+          fill_slc_set_parallel(x, round + 4 * delay);
+          env.quiesce();
+        end
+        check(env.store.read(x) == data_x, $sformatf("delay %0d: memory of line X holds %0s, written %0s", delay,
+                                                     lhn_line_str(env.store.read(x)), lhn_line_str(data_x)));
+        check(env.store.read(y) == data_y, $sformatf("delay %0d: memory of line Y holds %0s, written %0s", delay,
+                                                     lhn_line_str(env.store.read(y)), lhn_line_str(data_y)));
+        foreach (env.rn[p]) env.rn[p].evict_all();
+        env.quiesce();
+      end
     endtask
 
     // -------------------------------------------------------------------------
