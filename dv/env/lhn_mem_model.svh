@@ -308,6 +308,7 @@ class lhn_mem_model;
       wr.resp = wr_err_resp.exists(line) ? wr_err_resp[line] : AXI_RESP_OKAY;
       if (wr.resp == AXI_RESP_OKAY) store.write(line, {beat1.data, beat0.data}, {beat1.strb, beat0.strb});
       ref_home.on_mem_write(slice, line, {beat1.data, beat0.data});
+      if (wr.resp != AXI_RESP_OKAY) ref_home.on_mem_write_failed(line, store.read(line));
       writes.push_back(wr);
     end
 

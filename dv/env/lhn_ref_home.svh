@@ -779,6 +779,17 @@ class lhn_ref_home;
     foreach (rec.home[i]) rec.home[i].unknown |= rec.home[i].poison;
   endfunction
 
+  // A failed write leaves memory as it was, so a later fill from memory may
+  // return the older value
+  function void on_mem_write_failed(lhn_laddr_t line, lhn_line_t kept);
+    lhn_ref_line  rec;
+    lhn_ref_value values[$];
+    rec = get_line(line);
+    foreach (rec.home[i]) values.push_back(rec.home[i]);
+    values.push_back(value_of(kept, 2'b00));
+    set_home(rec, values);
+  endfunction
+
   // The memory read of a request, made by its entry after its acceptance
   function bit mem_read_of(lhn_ref_txn t, lhn_laddr_t line, output bit err);
     err = 1'b0;

@@ -12,6 +12,19 @@ package lhn_top_test_pkg;
   import lhn_pkg::*;
   import lhn_env_pkg::*;
 
+  // Expected first-error capture of one class. A field of -1 is not checked,
+  // and a syndrome of -1 must be nonzero within syndrome_bits.
+  typedef struct {
+    longint addr;
+    int     slice;
+    int     set;
+    bit     located;
+    int     port;
+    int     opcode;
+    int     syndrome;
+    int     syndrome_bits;
+  } lhn_capture_t;
+
   class lhn_top_tests;
 
     lhn_env          env;
@@ -318,6 +331,16 @@ package lhn_top_test_pkg;
         "partial_write_over_silent_owner":    partial_write_over_silent_owner();
         "atomic_over_silent_owner":           atomic_over_silent_owner();
         "completion_pass_then_same_set_fill": completion_pass_then_same_set_fill();
+        "err_sf_corr":            err_sf(1'b0);
+        "err_sf_uncorr":          err_sf(1'b1);
+        "err_tag_corr":           err_tag(1'b0);
+        "err_tag_uncorr":         err_tag(1'b1);
+        "err_data_corr":          err_data(1'b0);
+        "err_data_uncorr":        err_data(1'b1);
+        "err_mem_read":           err_mem_read();
+        "err_mem_write":          err_mem_write();
+        "err_poison_wr":          err_poison_wr();
+        "err_protocol":           err_protocol();
         "perr_request":           perr_request();
         "perr_message":           perr_message();
         "perr_slice":             perr_slice();
@@ -1317,6 +1340,503 @@ package lhn_top_test_pkg;
         foreach (env.rn[p]) env.rn[p].evict_all();
         env.quiesce();
       end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Error logging per class
+    // -------------------------------------------------------------------------
+
+    function lhn_capture_t capture_of(longint addr, int slice, int set, bit located, int port, int opcode,
+                                      int syndrome, int syndrome_bits = 8);
+      lhn_capture_t c;
+      c.addr          = addr;
+      c.slice         = slice;
+      c.set           = set;
+      c.located       = located;
+      c.port          = port;
+      c.opcode        = opcode;
+      c.syndrome      = syndrome;
+      c.syndrome_bits = syndrome_bits;
+      return c;
+    endfunction
+
+    function bit [APB_ADDR_WIDTH-1:0] err_count(int cls);
+      return REG_ERR_COUNT + APB_ADDR_WIDTH'(4 * cls);
+    endfunction
+
+    task read_reg(bit [APB_ADDR_WIDTH-1:0] addr, output bit [31:0] value);
+      bit err;
+      env.apb_read(addr, value, err);
+      check(!err, $sformatf("read of register %03h answered PSLVERR", addr));
+    endtask
+
+    task write_reg(bit [APB_ADDR_WIDTH-1:0] addr, bit [31:0] value);
+      bit err;
+      env.apb_write(addr, value, err);
+      check(!err, $sformatf("write of %08h to register %03h answered PSLVERR", value, addr));
+    endtask
+
+    task read_capture(int cls, output bit [31:0] regs[4]);
+      for (int k = 0; k < 4; k++) read_reg(capture(cls, 4'(4 * k)), regs[k]);
+    endtask
+
+    // The interrupt follows IRQ_STATUS and CTRL.IRQ_EN one cycle later
+    task expect_irq_level();
+      bit [31:0] ctrl;
+      bit [31:0] status;
+      bit [31:0] enable;
+      bit [31:0] irq_status;
+      bit        expected;
+      read_reg(REG_CTRL, ctrl);
+      read_reg(REG_ERR_STATUS, status);
+      read_reg(REG_IRQ_ENABLE, enable);
+      read_reg(REG_IRQ_STATUS, irq_status);
+      check(irq_status == (status & enable), $sformatf("IRQ_STATUS %08h with ERR_STATUS %08h and IRQ_ENABLE %08h",
+                                                       irq_status, status, enable));
+      expected = ctrl[0] && irq_status != 0;
+      env.wait_cycles(2);
+      check(env.apb.vif.irq === expected, $sformatf("hn_irq is %b with CTRL %08h and IRQ_STATUS %08h",
+                                                     env.apb.vif.irq, ctrl, irq_status));
+    endtask
+
+    // Nothing logged for the class, and the interrupt low
+    task expect_no_error(int cls);
+      bit [31:0] status;
+      bit [31:0] count;
+      bit [31:0] regs[4];
+      read_reg(REG_ERR_STATUS, status);
+      check(status[cls] == 1'b0, $sformatf("ERR_STATUS %08h has class %0d set before its event", status, cls));
+      read_reg(err_count(cls), count);
+      check(count == 0, $sformatf("ERR_COUNT[%0d] is %0d before its event", cls, count));
+      read_capture(cls, regs);
+      check(regs[3][31] == 1'b0, $sformatf("CAPTURE_INFO[%0d] is %08h before its event", cls, regs[3]));
+    endtask
+
+    // Status bit, interrupt, counter and capture of a class after its event
+    task expect_error(int cls, lhn_capture_t exp, int count_min, bit [31:0] other_bits, output bit [31:0] regs[4],
+                      output bit [31:0] count);
+      bit [31:0] status;
+      longint    addr;
+      read_reg(REG_ERR_STATUS, status);
+      check(status[cls], $sformatf("ERR_STATUS %08h lacks class %0d after its event", status, cls));
+      check((status & ~(32'(1) << cls) & ~other_bits) == 0,
+            $sformatf("ERR_STATUS %08h has other classes set beside class %0d", status, cls));
+      expect_irq_level();
+      read_reg(err_count(cls), count);
+      check(int'(count) >= count_min, $sformatf("ERR_COUNT[%0d] is %0d, expected at least %0d", cls, count, count_min));
+      read_capture(cls, regs);
+      addr = longint'({regs[1][15:0], regs[0]});
+      check(regs[3][31], $sformatf("CAPTURE_INFO[%0d] %08h is not valid", cls, regs[3]));
+      check(exp.addr < 0 || addr == exp.addr, $sformatf("class %0d captured address %012h, expected %012h", cls, addr,
+                                                        exp.addr));
+      check(regs[1][31:16] == 0 && regs[2][11] == 1'b0 && regs[2][19:18] == 0 && regs[2][31:25] == 0 &&
+            regs[3][30:12] == 0, $sformatf("class %0d capture has reserved bits set: LOC %08h INFO %08h ADDR_HI %08h",
+                                           cls, regs[2], regs[3], regs[1]));
+      check(exp.slice < 0 || int'(regs[2][17:16]) == exp.slice,
+            $sformatf("class %0d captured slice %0d, expected %0d", cls, regs[2][17:16], exp.slice));
+      if (exp.located) begin
+        check(exp.set < 0 || int'(regs[2][10:0]) == exp.set,
+              $sformatf("class %0d captured set %03h, expected %03h", cls, regs[2][10:0], exp.set));
+      end else begin
+        check(regs[2][15:0] == 0, $sformatf("class %0d captured set and way %04h, expected zero", cls, regs[2][15:0]));
+      end
+      check(exp.port < 0 || int'(regs[2][24:20]) == exp.port,
+            $sformatf("class %0d captured port %0d, expected %0d", cls, regs[2][24:20], exp.port));
+      check(exp.opcode < 0 || int'(regs[3][11:8]) == exp.opcode,
+            $sformatf("class %0d captured opcode %0h, expected %0h", cls, regs[3][11:8], exp.opcode));
+      if (exp.syndrome >= 0) begin
+        check(int'(regs[3][7:0]) == exp.syndrome,
+              $sformatf("class %0d captured syndrome %02h, expected %02h", cls, regs[3][7:0], exp.syndrome));
+      end else begin
+        check(regs[3][7:0] != 0 && int'(regs[3][7:0]) < (1 << exp.syndrome_bits),
+              $sformatf("class %0d captured syndrome %02h, expected a nonzero %0d-bit syndrome", cls, regs[3][7:0],
+                        exp.syndrome_bits));
+      end
+    endtask
+
+    // The first pass to read a corrupted entry may be a later pass of the
+    // transaction that wrote it, so the capture names one of the given
+    // readers with its line
+    task expect_reader(int cls, bit [31:0] regs[4], int ports[2], lhn_laddr_t lines[2]);
+      bit found;
+      found = 1'b0;
+      foreach (ports[k]) begin
+        if (int'(regs[2][24:20]) == ports[k] && {regs[1][15:0], regs[0]} == lhn_addr_of(lines[k])) found = 1'b1;
+      end
+      check(found, $sformatf("class %0d captured port %0d and address %012h, expected port %0d with %0s or port %0d with %0s",
+                             cls, regs[2][24:20], {regs[1][15:0], regs[0]}, ports[0], lhn_addr_str(lines[0]),
+                             ports[1], lhn_addr_str(lines[1])));
+    endtask
+
+    // A later event of the class leaves the capture alone and is counted
+    task expect_capture_held(int cls, bit [31:0] first[4], bit [31:0] first_count);
+      bit [31:0] regs[4];
+      bit [31:0] count;
+      read_capture(cls, regs);
+      foreach (regs[k]) check(regs[k] == first[k], $sformatf("class %0d capture word %0d changed from %08h to %08h",
+                                                            cls, k, first[k], regs[k]));
+      read_reg(err_count(cls), count);
+      check(count > first_count, $sformatf("ERR_COUNT[%0d] stayed at %0d after a second event", cls, count));
+    endtask
+
+    // Master enable, then the clearing writes of status and counter
+    task clear_error(int cls);
+      bit [31:0] status;
+      bit [31:0] regs[4];
+      bit [31:0] count;
+      bit [31:0] enable;
+      read_reg(REG_IRQ_ENABLE, enable);
+      if (enable[cls]) begin
+        write_reg(REG_CTRL, 32'h0);
+        env.wait_cycles(2);
+        check(env.apb.vif.irq === 1'b0, "hn_irq stays high with CTRL.IRQ_EN 0");
+        write_reg(REG_CTRL, 32'h1);
+        env.wait_cycles(2);
+        check(env.apb.vif.irq === 1'b1, "hn_irq does not return with CTRL.IRQ_EN 1");
+      end
+      write_reg(REG_ERR_STATUS, 32'(1) << cls);
+      read_reg(REG_ERR_STATUS, status);
+      check(status[cls] == 1'b0, $sformatf("ERR_STATUS %08h keeps class %0d after its clearing write", status, cls));
+      read_capture(cls, regs);
+      check(regs[3][31] == 1'b0, $sformatf("CAPTURE_INFO[%0d] %08h stays valid after the status clear", cls, regs[3]));
+      expect_irq_level();
+      write_reg(err_count(cls), 32'h1234);
+      read_reg(err_count(cls), count);
+      check(count == 0, $sformatf("ERR_COUNT[%0d] reads %0d after its clearing write", cls, count));
+    endtask
+
+    // Arms an injection and checks that it is pending
+    task inject(int array, bit double, int slice);
+      bit [31:0] value;
+      write_reg(REG_INJ_CTRL, 32'h1 | (32'(array) << 1) | (32'(double) << 3) | (32'(1) << (4 + slice)));
+      read_reg(REG_INJ_CTRL, value);
+      check(value[0] && value[11:8] == 4'(1 << slice), $sformatf("INJ_CTRL reads %08h after arming", value));
+    endtask
+
+    task expect_injected();
+      bit [31:0] value;
+      read_reg(REG_INJ_CTRL, value);
+      check(!value[0] && value[11:8] == 0, $sformatf("INJ_CTRL reads %08h, the injection was not made", value));
+    endtask
+
+    // Reset after a fatal error, which leaves no register state behind
+    task reset_after_fatal(int cls);
+      bit [31:0] regs[4];
+      env.reset_dut(6);
+      env.wait_init();
+      expect_reg(REG_ERR_STATUS, 32'h0);
+      expect_reg(err_count(cls), 32'h0);
+      read_capture(cls, regs);
+      foreach (regs[k]) check(regs[k] == 0, $sformatf("capture word %0d of class %0d is %08h after reset", k, cls,
+                                                      regs[k]));
+      check(env.apb.vif.irq === 1'b0, "hn_irq high after reset");
+    endtask
+
+    // Snoop filter entry: a read of a line written with the injection. An
+    // uncorrectable entry loses its line, so the pass that finds it reads
+    // another line of the set, and the block is reset afterwards.
+    task err_sf(bit double);
+      lhn_laddr_t   lines[5];
+      lhn_capture_t exp;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      cls = double ? int'(ERR_SF_UNCORR) : int'(ERR_SF_CORR);
+      foreach (lines[k]) lines[k] = lhn_make_line(1, {3'h0, 11'h2D1}, 28'h0B00 + 28'(k));
+      expect_no_error(cls);
+      if (!double) write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+
+      inject(0, double, 1);
+      do_op(4, OP_RD_SHARED, lines[0]);
+      expect_injected();
+      do_op(5, OP_RD_SHARED, lines[double ? 1 : 0]);
+      exp = capture_of(-1, 1, int'(lines[0][10:0]), 1'b1, -1, int'(OP_RD_SHARED), -1, 7);
+      expect_error(cls, exp, 1, '0, first, count);
+      expect_reader(cls, first, '{4, 5}, '{lines[0], lines[double ? 1 : 0]});
+
+      // Second event, on another line of the set
+      inject(0, double, 1);
+      do_op(6, OP_RD_SHARED, lines[2]);
+      expect_injected();
+      do_op(7, OP_RD_SHARED, lines[double ? 3 : 2]);
+      expect_capture_held(cls, first, count);
+      clear_error(cls);
+      if (double) reset_after_fatal(cls);
+      else foreach (lines[k]) release_line(lines[k]);
+    endtask
+
+    // SLC tag: a clean writeback fills a way with the injection, and a read
+    // of the line looks the set up. An uncorrectable tag turns the read into
+    // a miss, which returns the same clean data from memory.
+    task err_tag(bit double);
+      lhn_laddr_t   lines[3];
+      lhn_capture_t exp;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      cls = double ? int'(ERR_TAG_UNCORR) : int'(ERR_TAG_CORR);
+      foreach (lines[k]) lines[k] = lhn_make_line(2, {4'h0, 10'h1B4}, 28'h0C00 + 28'(k));
+      expect_no_error(cls);
+      if (!double) write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+
+      for (int k = 0; k < 2; k++) begin
+        lhn_rn_op o;
+        int       prior;
+        do_op(1, OP_RD_SHARED, lines[k]);
+        inject(1, double, 2);
+        prior = hits("E2");
+        do_op(1, OP_WB_CLEAN, lines[k]);
+        expect_row("E2", prior);
+        expect_injected();
+        run_op(4 + k, OP_RD_SHARED, lines[k], o);
+        check(o.rerr == 0 && o.rpoison == 0, "read after a tag error failed");
+        if (k == 0) begin
+          exp = capture_of(lhn_addr_of(lines[0]), 2, int'(lines[0][9:0]), 1'b1, 4, int'(OP_RD_SHARED), -1, 7);
+          expect_error(cls, exp, 1, '0, first, count);
+        end else begin
+          expect_capture_held(cls, first, count);
+        end
+      end
+      clear_error(cls);
+      if (double) reset_after_fatal(cls);
+      else foreach (lines[k]) release_line(lines[k]);
+    endtask
+
+    // SLC data: a dirty writeback stores the line with its lowest word
+    // corrupted. An uncorrectable word is returned poisoned on every read.
+    task err_data(bit double);
+      lhn_laddr_t   line;
+      lhn_capture_t exp;
+      lhn_rn_op     o;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      int           prior;
+      cls  = double ? int'(ERR_DATA_UNCORR) : int'(ERR_DATA_CORR);
+      line = lhn_make_line(3, {4'h0, 10'h0E7}, 28'h0D00);
+      expect_no_error(cls);
+      write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+
+      do_op(1, OP_RD_UNIQUE, line);
+      store(1, line);
+      inject(2, double, 3);
+      prior = hits("E1");
+      do_op(1, OP_WB_DIRTY, line);
+      expect_row("E1", prior);
+      expect_injected();
+
+      // RD_UNIQUE makes the captured opcode nonzero; RD_SHARED keeps the
+      // poisoned word in the SLC for a second read
+      if (double) env.ref_home.poison_home(env.ref_home.get_line(line), 8'h01);
+      run_op(4, double ? OP_RD_SHARED : OP_RD_UNIQUE, line, o);
+      check(o.rerr == 0 && o.rpoison == (double ? 2'b01 : 2'b00),
+            $sformatf("read of the corrupted line returned poison %02b resp_err %02b", o.rpoison, o.rerr));
+      exp = capture_of(lhn_addr_of(line), 3, int'(line[9:0]), 1'b1, 4, int'(double ? OP_RD_SHARED : OP_RD_UNIQUE),
+                       -1, 8);
+      expect_error(cls, exp, 1, '0, first, count);
+      release_line(line);
+
+      // An uncorrectable word stays in error until it is written
+      if (double) begin
+        run_op(5, OP_RD_SHARED, line, o);
+        check(o.rpoison == 2'b01, $sformatf("second read of the poisoned word returned poison %02b", o.rpoison));
+        expect_capture_held(cls, first, count);
+        release_line(line);
+      end
+      clear_error(cls);
+    endtask
+
+    // Memory read errors, SLVERR then DECERR, from reads and I/O traffic
+    task err_mem_read();
+      lhn_laddr_t   lines[4];
+      lhn_capture_t exp;
+      lhn_rn_op     o;
+      lhn_io_burst  b;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      cls = int'(ERR_MEM_READ);
+      foreach (lines[k]) lines[k] = fresh_line();
+      expect_no_error(cls);
+      write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+
+      env.mem[slice_of_l(lines[0])].fail_reads(lines[0], 1, AXI_RESP_SLVERR);
+      run_op(4, OP_RD_SHARED, lines[0], o);
+      check(o.rerr == 2'b11, "read with a failed memory read did not fail");
+      exp = capture_of(lhn_addr_of(lines[0]), slice_of_l(lines[0]), 0, 1'b0, 4, int'(OP_RD_SHARED),
+                       int'(AXI_RESP_SLVERR));
+      expect_error(cls, exp, 1, '0, first, count);
+      env.mem[slice_of_l(lines[1])].fail_reads(lines[1], 1, AXI_RESP_DECERR);
+      run_op(5, OP_RD_UNIQUE, lines[1], o);
+      expect_capture_held(cls, first, count);
+      clear_error(cls);
+
+      // DECERR on a read of the I/O port
+      env.mem[slice_of_l(lines[2])].fail_reads(lines[2], 1, AXI_RESP_DECERR);
+      b = env.io.make(1'b0, lhn_addr_of(lines[2]), AXI_BURST_INCR, 5, 1, 3);
+      env.io.submit(b);
+      env.wait_burst(b);
+      check(b.slverr, "I/O read of a failed line not answered SLVERR");
+      exp = capture_of(lhn_addr_of(lines[2]), slice_of_l(lines[2]), 0, 1'b0, IO_PORT_ID, int'(OP_READ_ONCE),
+                       int'(AXI_RESP_DECERR));
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+
+      // SLVERR under an I/O partial write
+      env.mem[slice_of_l(lines[3])].fail_reads(lines[3], 1, AXI_RESP_SLVERR);
+      b = env.io.make(1'b1, lhn_addr_of(lines[3]) | 48'h8, AXI_BURST_INCR, 2, 0, 1);
+      env.io.submit(b);
+      env.wait_burst(b);
+      check(b.slverr, "I/O partial write on a failed read not answered SLVERR");
+      exp = capture_of(lhn_addr_of(lines[3]), slice_of_l(lines[3]), 0, 1'b0, IO_PORT_ID, int'(OP_WR_UNIQUE_PTL),
+                       int'(AXI_RESP_SLVERR));
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+      foreach (lines[k]) release_line(lines[k]);
+    endtask
+
+    // Dirty fills of a line's SLC set until the victim write of the line
+    // logs the class
+    task push_to_memory(lhn_laddr_t line, int cls, int salt);
+      bit [31:0] status;
+      for (int round = 0; round < 3; round++) begin
+        fill_slc_set_parallel(line, round + 3 * salt);
+        env.quiesce();
+        read_reg(REG_ERR_STATUS, status);
+        if (status[cls]) return;
+      end
+    endtask
+
+    // Memory write errors on the victim writes of dirty SLC lines
+    task err_mem_write();
+      lhn_laddr_t   lines[3];
+      lhn_capture_t exp;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      lhn_axi_resp_e resp[3] = '{AXI_RESP_SLVERR, AXI_RESP_DECERR, AXI_RESP_DECERR};
+      cls = int'(ERR_MEM_WRITE);
+      foreach (lines[k]) lines[k] = lhn_make_line(k + 1, 14'h0311 + 14'(k * 8), 28'h0E00);
+      expect_no_error(cls);
+      write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+      foreach (lines[k]) begin
+        setup(lines[k], "SLC_DIRTY");
+        env.mem[slice_of_l(lines[k])].wr_err_resp[lines[k]] = resp[k];
+      end
+
+      push_to_memory(lines[0], cls, 0);
+      exp = capture_of(lhn_addr_of(lines[0]), slice_of_l(lines[0]), 0, 1'b0, 0, 0, int'(AXI_RESP_SLVERR));
+      expect_error(cls, exp, 1, '0, first, count);
+      push_to_memory(lines[1], cls, 1);
+      expect_capture_held(cls, first, count);
+      clear_error(cls);
+      push_to_memory(lines[2], cls, 2);
+      exp = capture_of(lhn_addr_of(lines[2]), slice_of_l(lines[2]), 0, 1'b0, 0, 0, int'(AXI_RESP_DECERR));
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+      foreach (lines[k]) env.mem[slice_of_l(lines[k])].wr_err_resp.delete(lines[k]);
+    endtask
+
+    // Poisoned data reaches memory as the victim write of a poisoned SLC line
+    task err_poison_wr();
+      lhn_laddr_t   lines[2];
+      lhn_capture_t exp;
+      lhn_rn_op     o;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      cls = int'(ERR_POISON_WR);
+      foreach (lines[k]) lines[k] = lhn_make_line(2 * k, 14'h0122 + 14'(k * 16), 28'h0F00);
+      expect_no_error(cls);
+      write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+      foreach (lines[k]) begin
+        o = env.rn[4].issue_write(lines[k], 1'b1, rng.line(), '1);
+        o.wpoison = 2'b01;
+        env.wait_op(o);
+      end
+      push_to_memory(lines[0], cls, 0);
+      exp = capture_of(lhn_addr_of(lines[0]), slice_of_l(lines[0]), 0, 1'b0, 0, 0, 0);
+      expect_error(cls, exp, 1, '0, first, count);
+      push_to_memory(lines[1], cls, 1);
+      expect_capture_held(cls, first, count);
+      clear_error(cls);
+    endtask
+
+    // Protocol errors detected by a port and by a slice, and on the I/O port
+    task err_protocol();
+      lhn_laddr_t   line;
+      lhn_capture_t exp;
+      lhn_req_t     req;
+      lhn_rn_op     o;
+      lhn_rspi_t    rsp;
+      lhn_io_burst  b;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      bit [31:0]    earlier;
+      bit [31:0]    later;
+      int           cls;
+      cls  = int'(ERR_PROTOCOL);
+      line = fresh_line();
+      expect_no_error(cls);
+      write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+
+      // Port-detected: the byte address of the request
+      req        = '0;
+      req.addr   = lhn_addr_of(line) | 48'h24;
+      req.opcode = lhn_opcode_e'(4'hB);
+      req.txn_id = 6'd50;
+      read_reg(proto_count(4), earlier);
+      o = env.rn[4].issue_raw(req, 1'b1);
+      env.wait_op(o);
+      check(o.got_error, "opcode 4'hB not answered ERROR");
+      read_reg(proto_count(4), later);
+      check(later == earlier + 1, $sformatf("PROTO_COUNT[4] %0d -> %0d", earlier, later));
+      exp = capture_of(req.addr, 0, 0, 1'b0, 4, 'hB, 'h01);
+      expect_error(cls, exp, 1, '0, first, count);
+
+      // A dropped RSP in message while the capture is held
+      rsp        = '0;
+      rsp.opcode = RSPI_SNP_RESP;
+      rsp.htid   = 8'hBD;
+      env.ref_home.allow_snp_resp[3]++;
+      env.rn[3].rspi_q.push_back(rsp);
+      env.rn[3].rspi_end.push_back(null);
+      env.wait_cycles(50);
+      expect_capture_held(cls, first, count);
+      clear_error(cls);
+
+      // Slice-detected: RD_SHARED from the unique holder
+      setup(line, "UM");
+      read_reg(proto_count(1), earlier);
+      perr_read_from_owner(line);
+      read_reg(proto_count(1), later);
+      check(later == earlier + 1, $sformatf("PROTO_COUNT[1] %0d -> %0d", earlier, later));
+      exp = capture_of(lhn_addr_of(line), slice_of_l(line), 0, 1'b0, 1, int'(OP_RD_SHARED), 'h09);
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+      release_line(line);
+
+      // Slice-detected on a message: the HTID names slice 2
+      env.ref_home.allow_snp_resp[3]++;
+      env.rn[3].rspi_q.push_back(rsp);
+      env.rn[3].rspi_end.push_back(null);
+      env.wait_cycles(50);
+      exp = capture_of(0, 2, 0, 1'b0, 3, 0, 'h0B);
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+
+      // Illegal burst on the I/O port, counted on port 16
+      read_reg(proto_count(IO_PORT_ID), earlier);
+      b = env.io.make(1'b1, lhn_addr_of(fresh_line()) | 48'h10, AXI_BURST_WRAP, 2, 2, 1);
+      b.illegal = 1'b1;
+      env.io.submit(b);
+      env.wait_burst(b);
+      check(b.slverr, "illegal I/O burst not answered SLVERR");
+      read_reg(proto_count(IO_PORT_ID), later);
+      check(later == earlier + 1, $sformatf("PROTO_COUNT[16] %0d -> %0d", earlier, later));
+      exp = capture_of(longint'(b.addr), 0, 0, 1'b0, IO_PORT_ID, -1, 'h0C);
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
     endtask
 
     // -------------------------------------------------------------------------
