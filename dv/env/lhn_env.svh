@@ -330,7 +330,12 @@ class lhn_env;
   endtask
 
   task end_test();
+    longint requests;
     quiesce();
+    requests = 0;
+    foreach (rn[p]) requests += rn[p].completed;
+    $display("completed: %0d requester transactions, %0d I/O writes, %0d I/O reads, %0d retries, %0d credit grants",
+             requests, io.done_writes, io.done_reads, ref_home.retries, ref_home.grants);
     if (cfg.final_readback) readback();
     ref_home.final_check();
     ref_home.report();

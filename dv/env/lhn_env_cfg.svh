@@ -83,6 +83,7 @@ class lhn_env_cfg;
   longint unsigned        max_cycles;
   bit                     strict_order;
   bit                     final_readback;
+  bit                     expect_retries;
 
   constraint legal_c {
     issue_pct          inside {[1:100]};
@@ -139,6 +140,7 @@ class lhn_env_cfg;
     max_cycles         = 2000000;
     strict_order       = 1'b1;
     final_readback     = 1'b1;
+    expect_retries     = 1'b0;
     weight[ACT_RD_SHARED] = 30;
     weight[ACT_RD_UNIQUE] = 15;
     weight[ACT_UPGRADE]   = 10;

@@ -220,9 +220,11 @@ package lhn_top_test_pkg;
           cfg.issue_pct       = 90;
           cfg.weight[ACT_LOAD]  = 0;
           cfg.weight[ACT_STORE] = 5;
+          cfg.set_backpressure(85);
           cfg.rsp_ready_pct   = 70;
           cfg.mem_read_lat_min = 120;
           cfg.mem_read_lat_max = 200;
+          cfg.expect_retries  = test == "rand_tracker_full";
         end
         "rand_io_mix": begin
           cfg.footprint       = FP_SMALL;
@@ -237,21 +239,27 @@ package lhn_top_test_pkg;
           cfg.footprint       = FP_SMALL;
           cfg.footprint_lines = 64;
           cfg.mem_err_pct     = 5;
+          cfg.set_backpressure(80);
         end
         "rand_atomics": begin
           cfg.footprint       = FP_SMALL;
           cfg.footprint_lines = 8;
           cfg.atomics         = 1'b1;
+          cfg.set_backpressure(80);
         end
         "rand_maint", "dr6_flush_full_sf", "dr7_clean_migratory": begin
           cfg.footprint       = (test == "dr6_flush_full_sf") ? FP_SAME_SF_SET : FP_SMALL;
           cfg.footprint_lines = 24;
           cfg.cache_lines     = 6;
+          if (test == "rand_maint") cfg.set_backpressure(80);
         end
         "rand_reset", "rst_mid_traffic": begin
           cfg.footprint       = FP_SMALL;
           cfg.footprint_lines = 16;
           cfg.issue_pct       = 30;
+          cfg.io_active       = test == "rand_reset";
+          cfg.io_max_outstanding = 4;
+          cfg.set_backpressure(80);
         end
         "lat_slc_hit", "lat_forward": begin
           cfg.snp_delay_max   = 0;
@@ -355,8 +363,9 @@ package lhn_top_test_pkg;
         "rst_mid_traffic":        rst_mid_traffic();
         "rst_during_init":        rst_during_init();
         "rand_coherence", "rand_one_line", "rand_large", "rand_same_set", "rand_backpressure",
-        "rand_tracker_full", "rand_io_mix", "rand_errors", "rand_atomics":
+        "rand_tracker_full", "rand_io_mix", "rand_atomics":
                                   random_run();
+        "rand_errors":            rand_errors();
         "rand_maint":             maint_under_traffic(MAINT_CLEAN);
         "rand_reset":             rand_reset();
         "lat_slc_hit":            lat_slc_hit();
@@ -381,11 +390,49 @@ package lhn_top_test_pkg;
       env.wait_cycles(int'(cfg.run_cycles));
       env.random_traffic(1'b0);
       check(env.ref_home.completions > 0, "no transaction completed");
+      if (cfg.expect_retries) begin
+        check(env.ref_home.retries > 0 && env.ref_home.grants > 0,
+              $sformatf("the tracker never filled: %0d retries, %0d credit grants", env.ref_home.retries,
+                        env.ref_home.grants));
+      end
+    endtask
+
+    // Memory read errors at a rate, and single-bit injections into a random
+    // array and slice every thousand cycles
+    task rand_errors();
+      bit [31:0] status;
+      bit [31:0] count;
+      longint    failed_reads;
+      int        injections;
+      env.random_traffic(1'b1);
+      injections = 0;
+      for (longint cycle = 0; cycle < longint'(cfg.run_cycles); cycle += 1000) begin
+        write_reg(REG_INJ_CTRL, 32'h1 | (32'(rng.below(3)) << 1) | (32'(rng.range(1, 15)) << 4));
+        injections++;
+        env.wait_cycles(1000);
+      end
+      env.random_traffic(1'b0);
+      env.quiesce();
+      read_reg(REG_ERR_STATUS, status);
+      check(!status[ERR_SF_UNCORR] && !status[ERR_TAG_UNCORR] && !status[ERR_DATA_UNCORR],
+            $sformatf("single-bit injections logged uncorrectable errors, ERR_STATUS %08h", status));
+      failed_reads = 0;
+      foreach (env.mem[s]) failed_reads += env.mem[s].read_errors;
+      read_reg(err_count(int'(ERR_MEM_READ)), count);
+      check(longint'(count) >= failed_reads && longint'(count) <= 2 * failed_reads,
+            $sformatf("ERR_COUNT[MEM_READ] is %0d after %0d failed memory reads", count, failed_reads));
+      check(failed_reads == 0 || status[ERR_MEM_READ], "failed memory reads not logged in ERR_STATUS");
+      for (int cls = 0; cls <= int'(ERR_DATA_CORR); cls += 2) begin
+        read_reg(err_count(cls), count);
+        $display("rand_errors: class %0d counted %0d events", cls, count);
+      end
+      $display("rand_errors: %0d injections armed, %0d failed memory reads", injections, failed_reads);
     endtask
 
     task rand_reset();
       for (int round = 0; round < 3; round++) begin
         env.random_traffic(1'b1);
+        $display("rand_reset: reset %0d after %0d completed requests", round, env.ref_home.completions);
         env.wait_cycles(int'(cfg.run_cycles / 4) + int'(rng.below(500)));
         env.reset_dut(int'(rng.range(2, 20)));
         env.wait_init();
