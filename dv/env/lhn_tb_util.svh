@@ -72,6 +72,9 @@ class lhn_log;
     end
     errors++;
     $error("cycle %0d: %0s", lhn_clock::now, msg);
+
+    // A run this far gone only burns time and memory on shared machines
+    if (errors >= 200) $fatal(1, "stopped after %0d failed checks", errors);
   endfunction
 
   static function void info(int level, string msg);

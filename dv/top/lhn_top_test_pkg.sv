@@ -169,6 +169,7 @@ package lhn_top_test_pkg;
           cfg.footprint_lines = 12;
           cfg.cache_lines     = 4;
           cfg.issue_pct       = 30;
+          cfg.atomics         = 1'b1;
           cfg.set_backpressure(80);
         end
         "rand_one_line": begin
@@ -366,7 +367,7 @@ package lhn_top_test_pkg;
         "rand_tracker_full", "rand_io_mix", "rand_atomics":
                                   random_run();
         "rand_errors":            rand_errors();
-        "rand_maint":             maint_under_traffic(MAINT_CLEAN);
+        "rand_maint":             rand_maint();
         "rand_reset":             rand_reset();
         "lat_slc_hit":            lat_slc_hit();
         "lat_forward":            lat_forward();
@@ -908,6 +909,22 @@ package lhn_top_test_pkg;
       foreach (lines[k]) begin
         foreach (env.rn[p]) check(env.rn[p].state_of(lines[k]) == CS_I, $sformatf("port %0d keeps a line after FLUSH", p));
       end
+    endtask
+
+    // A full clean, a range clean and invalidate over part of the footprint,
+    // and a flush, each under traffic
+    task rand_maint();
+      lhn_laddr_t base;
+      env.random_traffic(1'b1);
+      env.wait_cycles(2000);
+      maint(MAINT_CLEAN, 42'h0, 42'h3FF_FFFF_FFFF);
+      env.wait_cycles(1000);
+      base = 42'h0_0000 + 42'(rng.below(4)) * 42'h1_0000;
+      maint(MAINT_CLEAN_INV, base, base + 42'h2_0000);
+      env.wait_cycles(1000);
+      maint(MAINT_FLUSH, 42'h0, 42'h0);
+      env.wait_cycles(1000);
+      env.random_traffic(1'b0);
     endtask
 
     task maint_under_traffic(lhn_maint_op_e op);
