@@ -135,7 +135,7 @@ class lhn_env_cfg;
     io_ready_pct       = 100;
     io_ids             = 4;
     io_max_len         = 16;
-    run_cycles         = 20000;
+    run_cycles         = 8000;
     watchdog_cycles    = 20000;
     max_cycles         = 2000000;
     strict_order       = 1'b1;

@@ -292,6 +292,7 @@ package lhn_top_test_pkg;
       if ($value$plusargs("ready=%d", value)) cfg.set_backpressure(value);
       if ($value$plusargs("watchdog=%d", value)) cfg.watchdog_cycles = longint'(value);
       if ($value$plusargs("lines=%d", value)) cfg.footprint_lines = value;
+      if ($value$plusargs("atomics=%d", value)) cfg.atomics = value != 0;
       if ($value$plusargs("verbose=%d", value)) lhn_log::verbosity = value;
     endfunction
 
@@ -415,14 +416,14 @@ package lhn_top_test_pkg;
       env.random_traffic(1'b0);
       env.quiesce();
       read_reg(REG_ERR_STATUS, status);
-      check(!status[ERR_SF_UNCORR] && !status[ERR_TAG_UNCORR] && !status[ERR_DATA_UNCORR],
+      check(!status[int'(ERR_SF_UNCORR)] && !status[int'(ERR_TAG_UNCORR)] && !status[int'(ERR_DATA_UNCORR)],
             $sformatf("single-bit injections logged uncorrectable errors, ERR_STATUS %08h", status));
       failed_reads = 0;
       foreach (env.mem[s]) failed_reads += env.mem[s].read_errors;
       read_reg(err_count(int'(ERR_MEM_READ)), count);
       check(longint'(count) >= failed_reads && longint'(count) <= 2 * failed_reads,
             $sformatf("ERR_COUNT[MEM_READ] is %0d after %0d failed memory reads", count, failed_reads));
-      check(failed_reads == 0 || status[ERR_MEM_READ], "failed memory reads not logged in ERR_STATUS");
+      check(failed_reads == 0 || status[int'(ERR_MEM_READ)], "failed memory reads not logged in ERR_STATUS");
       for (int cls = 0; cls <= int'(ERR_DATA_CORR); cls += 2) begin
         read_reg(err_count(cls), count);
         $display("rand_errors: class %0d counted %0d events", cls, count);
@@ -1570,9 +1571,9 @@ package lhn_top_test_pkg;
     endtask
 
     // Arms an injection and checks that it is pending
-    task inject(int array, bit double, int slice);
+    task inject(int array, bit uncorrectable, int slice);
       bit [31:0] value;
-      write_reg(REG_INJ_CTRL, 32'h1 | (32'(array) << 1) | (32'(double) << 3) | (32'(1) << (4 + slice)));
+      write_reg(REG_INJ_CTRL, 32'h1 | (32'(array) << 1) | (32'(uncorrectable) << 3) | (32'(1) << (4 + slice)));
       read_reg(REG_INJ_CTRL, value);
       check(value[0] && value[11:8] == 4'(1 << slice), $sformatf("INJ_CTRL reads %08h after arming", value));
     endtask
@@ -1599,55 +1600,55 @@ package lhn_top_test_pkg;
     // Snoop filter entry: a read of a line written with the injection. An
     // uncorrectable entry loses its line, so the pass that finds it reads
     // another line of the set, and the block is reset afterwards.
-    task err_sf(bit double);
+    task err_sf(bit uncorrectable);
       lhn_laddr_t   lines[5];
       lhn_capture_t exp;
       bit [31:0]    first[4];
       bit [31:0]    count;
       int           cls;
-      cls = double ? int'(ERR_SF_UNCORR) : int'(ERR_SF_CORR);
+      cls = uncorrectable ? int'(ERR_SF_UNCORR) : int'(ERR_SF_CORR);
       foreach (lines[k]) lines[k] = lhn_make_line(1, {3'h0, 11'h2D1}, 28'h0B00 + 28'(k));
       expect_no_error(cls);
-      if (!double) write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+      if (!uncorrectable) write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
 
-      inject(0, double, 1);
+      inject(0, uncorrectable, 1);
       do_op(4, OP_RD_SHARED, lines[0]);
       expect_injected();
-      do_op(5, OP_RD_SHARED, lines[double ? 1 : 0]);
+      do_op(5, OP_RD_SHARED, lines[uncorrectable ? 1 : 0]);
       exp = capture_of(-1, 1, int'(lines[0][10:0]), 1'b1, -1, int'(OP_RD_SHARED), -1, 7);
       expect_error(cls, exp, 1, '0, first, count);
-      expect_reader(cls, first, '{4, 5}, '{lines[0], lines[double ? 1 : 0]});
+      expect_reader(cls, first, '{4, 5}, '{lines[0], lines[uncorrectable ? 1 : 0]});
 
       // Second event, on another line of the set
-      inject(0, double, 1);
+      inject(0, uncorrectable, 1);
       do_op(6, OP_RD_SHARED, lines[2]);
       expect_injected();
-      do_op(7, OP_RD_SHARED, lines[double ? 3 : 2]);
+      do_op(7, OP_RD_SHARED, lines[uncorrectable ? 3 : 2]);
       expect_capture_held(cls, first, count);
       clear_error(cls);
-      if (double) reset_after_fatal(cls);
+      if (uncorrectable) reset_after_fatal(cls);
       else foreach (lines[k]) release_line(lines[k]);
     endtask
 
     // SLC tag: a clean writeback fills a way with the injection, and a read
     // of the line looks the set up. An uncorrectable tag turns the read into
     // a miss, which returns the same clean data from memory.
-    task err_tag(bit double);
+    task err_tag(bit uncorrectable);
       lhn_laddr_t   lines[3];
       lhn_capture_t exp;
       bit [31:0]    first[4];
       bit [31:0]    count;
       int           cls;
-      cls = double ? int'(ERR_TAG_UNCORR) : int'(ERR_TAG_CORR);
+      cls = uncorrectable ? int'(ERR_TAG_UNCORR) : int'(ERR_TAG_CORR);
       foreach (lines[k]) lines[k] = lhn_make_line(2, {4'h0, 10'h1B4}, 28'h0C00 + 28'(k));
       expect_no_error(cls);
-      if (!double) write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+      if (!uncorrectable) write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
 
       for (int k = 0; k < 2; k++) begin
         lhn_rn_op o;
         int       prior;
         do_op(1, OP_RD_SHARED, lines[k]);
-        inject(1, double, 2);
+        inject(1, uncorrectable, 2);
         prior = hits("E2");
         do_op(1, OP_WB_CLEAN, lines[k]);
         expect_row("E2", prior);
@@ -1655,20 +1656,20 @@ package lhn_top_test_pkg;
         run_op(4 + k, OP_RD_SHARED, lines[k], o);
         check(o.rerr == 0 && o.rpoison == 0, "read after a tag error failed");
         if (k == 0) begin
-          exp = capture_of(lhn_addr_of(lines[0]), 2, int'(lines[0][9:0]), 1'b1, 4, int'(OP_RD_SHARED), -1, 7);
+          exp = capture_of(longint'(lhn_addr_of(lines[0])), 2, int'(lines[0][9:0]), 1'b1, 4, int'(OP_RD_SHARED), -1, 7);
           expect_error(cls, exp, 1, '0, first, count);
         end else begin
           expect_capture_held(cls, first, count);
         end
       end
       clear_error(cls);
-      if (double) reset_after_fatal(cls);
+      if (uncorrectable) reset_after_fatal(cls);
       else foreach (lines[k]) release_line(lines[k]);
     endtask
 
     // SLC data: a dirty writeback stores the line with its lowest word
     // corrupted. An uncorrectable word is returned poisoned on every read.
-    task err_data(bit double);
+    task err_data(bit uncorrectable);
       lhn_laddr_t   line;
       lhn_capture_t exp;
       lhn_rn_op     o;
@@ -1676,14 +1677,14 @@ package lhn_top_test_pkg;
       bit [31:0]    count;
       int           cls;
       int           prior;
-      cls  = double ? int'(ERR_DATA_UNCORR) : int'(ERR_DATA_CORR);
+      cls  = uncorrectable ? int'(ERR_DATA_UNCORR) : int'(ERR_DATA_CORR);
       line = lhn_make_line(3, {4'h0, 10'h0E7}, 28'h0D00);
       expect_no_error(cls);
       write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
 
       do_op(1, OP_RD_UNIQUE, line);
       store(1, line);
-      inject(2, double, 3);
+      inject(2, uncorrectable, 3);
       prior = hits("E1");
       do_op(1, OP_WB_DIRTY, line);
       expect_row("E1", prior);
@@ -1691,17 +1692,17 @@ package lhn_top_test_pkg;
 
       // RD_UNIQUE makes the captured opcode nonzero; RD_SHARED keeps the
       // poisoned word in the SLC for a second read
-      if (double) env.ref_home.poison_home(env.ref_home.get_line(line), 8'h01);
-      run_op(4, double ? OP_RD_SHARED : OP_RD_UNIQUE, line, o);
-      check(o.rerr == 0 && o.rpoison == (double ? 2'b01 : 2'b00),
+      if (uncorrectable) env.ref_home.poison_home(env.ref_home.get_line(line), 8'h01);
+      run_op(4, uncorrectable ? OP_RD_SHARED : OP_RD_UNIQUE, line, o);
+      check(o.rerr == 0 && o.rpoison == (uncorrectable ? 2'b01 : 2'b00),
             $sformatf("read of the corrupted line returned poison %02b resp_err %02b", o.rpoison, o.rerr));
-      exp = capture_of(lhn_addr_of(line), 3, int'(line[9:0]), 1'b1, 4, int'(double ? OP_RD_SHARED : OP_RD_UNIQUE),
+      exp = capture_of(longint'(lhn_addr_of(line)), 3, int'(line[9:0]), 1'b1, 4, uncorrectable ? int'(OP_RD_SHARED) : int'(OP_RD_UNIQUE),
                        -1, 8);
       expect_error(cls, exp, 1, '0, first, count);
       release_line(line);
 
       // An uncorrectable word stays in error until it is written
-      if (double) begin
+      if (uncorrectable) begin
         run_op(5, OP_RD_SHARED, line, o);
         check(o.rpoison == 2'b01, $sformatf("second read of the poisoned word returned poison %02b", o.rpoison));
         expect_capture_held(cls, first, count);
@@ -1727,7 +1728,7 @@ package lhn_top_test_pkg;
       env.mem[slice_of_l(lines[0])].fail_reads(lines[0], 1, AXI_RESP_SLVERR);
       run_op(4, OP_RD_SHARED, lines[0], o);
       check(o.rerr == 2'b11, "read with a failed memory read did not fail");
-      exp = capture_of(lhn_addr_of(lines[0]), slice_of_l(lines[0]), 0, 1'b0, 4, int'(OP_RD_SHARED),
+      exp = capture_of(longint'(lhn_addr_of(lines[0])), slice_of_l(lines[0]), 0, 1'b0, 4, int'(OP_RD_SHARED),
                        int'(AXI_RESP_SLVERR));
       expect_error(cls, exp, 1, '0, first, count);
       env.mem[slice_of_l(lines[1])].fail_reads(lines[1], 1, AXI_RESP_DECERR);
@@ -1741,7 +1742,7 @@ package lhn_top_test_pkg;
       env.io.submit(b);
       env.wait_burst(b);
       check(b.slverr, "I/O read of a failed line not answered SLVERR");
-      exp = capture_of(lhn_addr_of(lines[2]), slice_of_l(lines[2]), 0, 1'b0, IO_PORT_ID, int'(OP_READ_ONCE),
+      exp = capture_of(longint'(lhn_addr_of(lines[2])), slice_of_l(lines[2]), 0, 1'b0, IO_PORT_ID, int'(OP_READ_ONCE),
                        int'(AXI_RESP_DECERR));
       expect_error(cls, exp, 1, '0, first, count);
       clear_error(cls);
@@ -1752,7 +1753,7 @@ package lhn_top_test_pkg;
       env.io.submit(b);
       env.wait_burst(b);
       check(b.slverr, "I/O partial write on a failed read not answered SLVERR");
-      exp = capture_of(lhn_addr_of(lines[3]), slice_of_l(lines[3]), 0, 1'b0, IO_PORT_ID, int'(OP_WR_UNIQUE_PTL),
+      exp = capture_of(longint'(lhn_addr_of(lines[3])), slice_of_l(lines[3]), 0, 1'b0, IO_PORT_ID, int'(OP_WR_UNIQUE_PTL),
                        int'(AXI_RESP_SLVERR));
       expect_error(cls, exp, 1, '0, first, count);
       clear_error(cls);
@@ -1789,13 +1790,13 @@ package lhn_top_test_pkg;
       end
 
       push_to_memory(lines[0], cls, 0);
-      exp = capture_of(lhn_addr_of(lines[0]), slice_of_l(lines[0]), 0, 1'b0, 0, 0, int'(AXI_RESP_SLVERR));
+      exp = capture_of(longint'(lhn_addr_of(lines[0])), slice_of_l(lines[0]), 0, 1'b0, 0, 0, int'(AXI_RESP_SLVERR));
       expect_error(cls, exp, 1, '0, first, count);
       push_to_memory(lines[1], cls, 1);
       expect_capture_held(cls, first, count);
       clear_error(cls);
       push_to_memory(lines[2], cls, 2);
-      exp = capture_of(lhn_addr_of(lines[2]), slice_of_l(lines[2]), 0, 1'b0, 0, 0, int'(AXI_RESP_DECERR));
+      exp = capture_of(longint'(lhn_addr_of(lines[2])), slice_of_l(lines[2]), 0, 1'b0, 0, 0, int'(AXI_RESP_DECERR));
       expect_error(cls, exp, 1, '0, first, count);
       clear_error(cls);
       foreach (lines[k]) env.mem[slice_of_l(lines[k])].wr_err_resp.delete(lines[k]);
@@ -1819,7 +1820,7 @@ package lhn_top_test_pkg;
         env.wait_op(o);
       end
       push_to_memory(lines[0], cls, 0);
-      exp = capture_of(lhn_addr_of(lines[0]), slice_of_l(lines[0]), 0, 1'b0, 0, 0, 0);
+      exp = capture_of(longint'(lhn_addr_of(lines[0])), slice_of_l(lines[0]), 0, 1'b0, 0, 0, 0);
       expect_error(cls, exp, 1, '0, first, count);
       push_to_memory(lines[1], cls, 1);
       expect_capture_held(cls, first, count);
@@ -1855,7 +1856,7 @@ package lhn_top_test_pkg;
       check(o.got_error, "opcode 4'hB not answered ERROR");
       read_reg(proto_count(4), later);
       check(later == earlier + 1, $sformatf("PROTO_COUNT[4] %0d -> %0d", earlier, later));
-      exp = capture_of(req.addr, 0, 0, 1'b0, 4, 'hB, 'h01);
+      exp = capture_of(longint'(req.addr), 0, 0, 1'b0, 4, 'hB, 'h01);
       expect_error(cls, exp, 1, '0, first, count);
 
       // A dropped RSP in message while the capture is held
@@ -1875,7 +1876,7 @@ package lhn_top_test_pkg;
       perr_read_from_owner(line);
       read_reg(proto_count(1), later);
       check(later == earlier + 1, $sformatf("PROTO_COUNT[1] %0d -> %0d", earlier, later));
-      exp = capture_of(lhn_addr_of(line), slice_of_l(line), 0, 1'b0, 1, int'(OP_RD_SHARED), 'h09);
+      exp = capture_of(longint'(lhn_addr_of(line)), slice_of_l(line), 0, 1'b0, 1, int'(OP_RD_SHARED), 'h09);
       expect_error(cls, exp, 1, '0, first, count);
       clear_error(cls);
       release_line(line);
@@ -2437,10 +2438,17 @@ package lhn_top_test_pkg;
         env.wait_cycles(1);
       end
       foreach (ops[p]) env.wait_op(ops[p]);
+      // Completions against first acceptance, equal cycles lower port first;
+      // background traffic can delay a port's request behind its own
       inversions   = 0;
       most_retries = 0;
       foreach (ops[p]) begin
-        if (p > 0 && ops[p].first_beat_cycle <= ops[p-1].first_beat_cycle) inversions++;
+        foreach (ops[q]) begin
+          bit earlier;
+          earlier = ops[q].first_accept < ops[p].first_accept ||
+                    (ops[q].first_accept == ops[p].first_accept && q < p);
+          if (earlier && ops[p].first_beat_cycle <= ops[q].first_beat_cycle) inversions++;
+        end
         if (ops[p].retries > most_retries) most_retries = ops[p].retries;
         if (p > 0 && ops[p].first_accept != ops[p-1].first_accept + 1 && !background) begin
           fail($sformatf("arrivals not one cycle apart: port %0d at %0d, port %0d at %0d", p - 1,
