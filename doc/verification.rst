@@ -254,7 +254,31 @@ Model counterexamples
 
 Every counterexample found by the message-level or the pipeline model
 becomes a directed test named after it, with the model's trace as its
-stimulus. No counterexample has been recorded yet.
+stimulus. The scenarios are kept in ``dv/tests/cases/model_cex.txt``, and
+their tests are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Case
+     - Status
+   * - partial_write_over_silent_owner
+     - WR_UNIQUE_PTL from the I/O port and from a requester port over a
+       line written silently in E, with memory answering at once and the
+       owner's SNP_RESP held back 40 cycles. The response follows the
+       owner's answer, and the line merges the owner's and the written
+       bytes.
+     - planned
+   * - atomic_over_silent_owner
+     - The same with ATOMIC ADD. The old value is the owner's.
+     - planned
+   * - completion_pass_then_same_set_fill
+     - Two writebacks into one empty SLC set, the second arriving 0 to 8
+       cycles after the first one's last data beat, then reads, and dirty
+       fills of the set until both lines reach memory
+     - planned
 
 Port protocol errors
 --------------------
@@ -313,6 +337,44 @@ The register and RAS tests are given in the following table.
    * - reg_maint
      - Start, busy, done, refused writes while busy and before
        initialization
+     - planned
+
+Each error class is provoked by its own test, which reads ERR_STATUS,
+IRQ_STATUS, ``hn_irq``, ERR_COUNT and the capture block over APB, checks
+that a second event leaves the capture unchanged, and clears the status and
+the counter. The tests are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Event
+     - Status
+   * - err_sf_corr, err_sf_uncorr
+     - Single or double injection into an SF entry, read by a later lookup
+       of its set. The uncorrectable case ends with a reset.
+     - planned
+   * - err_tag_corr, err_tag_uncorr
+     - Injection into the tag of a line written clean into the SLC, then a
+       read of the line
+     - planned
+   * - err_data_corr, err_data_uncorr
+     - Injection into the data of a dirty writeback, then reads. The
+       uncorrectable word is returned poisoned on every read.
+     - planned
+   * - err_mem_read
+     - SLVERR and DECERR on reads of requesters and of the I/O port
+     - planned
+   * - err_mem_write
+     - SLVERR and DECERR on victim writes of dirty SLC lines
+     - planned
+   * - err_poison_wr
+     - Victim write of a line written with a poisoned beat
+     - planned
+   * - err_protocol
+     - A port-detected, two slice-detected and an I/O burst protocol error,
+       with PROTO_COUNT of the port
      - planned
 
 I/O port
