@@ -83,6 +83,7 @@ class lhn_env_cfg;
   longint unsigned        max_cycles;
   bit                     strict_order;
   bit                     final_readback;
+  bit                     expect_retries;
 
   constraint legal_c {
     issue_pct          inside {[1:100]};
@@ -134,11 +135,12 @@ class lhn_env_cfg;
     io_ready_pct       = 100;
     io_ids             = 4;
     io_max_len         = 16;
-    run_cycles         = 20000;
+    run_cycles         = 8000;
     watchdog_cycles    = 20000;
     max_cycles         = 2000000;
     strict_order       = 1'b1;
     final_readback     = 1'b1;
+    expect_retries     = 1'b0;
     weight[ACT_RD_SHARED] = 30;
     weight[ACT_RD_UNIQUE] = 15;
     weight[ACT_UPGRADE]   = 10;

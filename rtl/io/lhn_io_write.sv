@@ -66,7 +66,7 @@ module lhn_io_write
   } grant_t;
 
   // Transaction table
-  lhn_io_burst_t                           table_q           [TableDepth];
+  logic          [IO_LINE_COUNT_WIDTH-1:0] table_lines_q     [TableDepth];
   logic          [       AXI_ID_WIDTH-1:0] table_id_q        [TableDepth];
   logic          [         TableDepth-1:0] table_wdone_q;
   logic          [         TableDepth-1:0] table_err_q;
@@ -87,6 +87,7 @@ module lhn_io_write
   logic                                    w_started_q;
   logic          [           PA_WIDTH-1:0] w_addr_q;
   logic          [           PA_WIDTH-1:0] w_addr;
+  logic          [    LINE_ADDR_WIDTH-1:0] w_line_q;
   logic          [                    7:0] w_beat_q;
   logic          [      IO_SLOT_WIDTH-1:0] w_base_q;
   logic          [      IO_SLOT_WIDTH-1:0] w_slot_q;
@@ -160,17 +161,36 @@ module lhn_io_write
 
   always_ff @(posedge clk) begin
     if (aw_take) begin
-      table_q[accept_ptr_q[IO_TABLE_WIDTH-1:0]]    <= aw_burst;
-      table_id_q[accept_ptr_q[IO_TABLE_WIDTH-1:0]] <= io_hn_aw.id;
+      table_lines_q[accept_ptr_q[IO_TABLE_WIDTH-1:0]] <= aw_burst.lines;
+      table_id_q[accept_ptr_q[IO_TABLE_WIDTH-1:0]]    <= io_hn_aw.id;
     end
   end
 
   // A transaction is complete once all its data is in and every line answered
   always_comb begin
     for (int entry = 0; entry < TableDepth; entry++) begin
-      table_complete[entry] = table_wdone_q[entry] && (table_done_q[entry] == table_q[entry].lines);
+      table_complete[entry] = table_wdone_q[entry] && (table_done_q[entry] == table_lines_q[entry]);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Burst descriptors
+  // ---------------------------------------------------------------------------
+
+  // The W engine takes bursts in acceptance order, so their descriptors wait
+  // in a RAM queue rather than in the table
+  lhn_io_desc_queue #(
+      .WIDTH($bits(lhn_io_burst_t)),
+      .DEPTH(TableDepth)
+  ) u_desc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_take),
+      .in_data  (aw_burst),
+      .out_valid(w_valid),
+      .out_data (w_burst),
+      .out_ready(w_take && w_last)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,16 +227,16 @@ module lhn_io_write
   // An increasing burst takes a slot for each line as its data reaches it. A
   // wrapping or fixed burst takes all of its lines, at most eight, up front,
   // because its beats visit them out of order.
-  assign w_valid = w_ptr_q != accept_ptr_q;
-  assign w_burst = table_q[w_ptr_q[IO_TABLE_WIDTH-1:0]];
   assign w_addr = w_started_q ? w_addr_q : w_burst.addr;
   assign w_last = w_beat_q == w_burst.len;
   assign w_index = IO_LINE_COUNT_WIDTH'(w_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH] - w_burst.first_line);
+
+  // The line of the previous beat stands for the line of the current slot,
+  // so the slot table is not read on the way to WREADY
   assign w_new_line = !w_burst.bad
                     && (!w_started_q
                         || ((w_burst.burst == AXI_BURST_INCR)
-                            && (w_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH]
-                                != slot_line_q[w_slot_q])));
+                            && (w_addr_q[PA_WIDTH-1:LINE_OFFSET_WIDTH] != w_line_q)));
   assign w_alloc_count = !w_new_line ? '0
                        : (w_burst.burst == AXI_BURST_INCR) ? RingWidth'(1)
                        : RingWidth'(w_burst.lines);
@@ -269,6 +289,7 @@ module lhn_io_write
   always_ff @(posedge clk) begin
     if (w_take) begin
       w_addr_q <= next_beat_addr(w_burst.burst, w_burst.len, w_burst.size, w_addr);
+      w_line_q <= w_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH];
       w_slot_q <= w_slot;
       if (!w_started_q) begin
         w_base_q <= head_q[IO_SLOT_WIDTH-1:0];
