@@ -259,9 +259,10 @@ module lhn_io_read
   assign r_index = IO_LINE_COUNT_WIDTH'(r_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH] - r_burst.first_line);
   assign r_slot = table_base_q[r_ptr_q[IO_TABLE_WIDTH-1:0]] + IO_SLOT_WIDTH'(r_index);
   assign r_allocated = (split_ptr_q != r_ptr_q) || (r_index < split_line_q);
-  assign r_data_ready = r_burst.bad
-                      || (r_allocated
-                          && (slot_beats_q[r_slot][r_addr[LINE_OFFSET_WIDTH-1]] || slot_err_q[r_slot]));
+  // A beat waits for both beats of its line. The slot may be freed by this beat, and a
+  // beat still to come would then land in the slot's next line. Poison on either beat
+  // must also be known before any of the line's bytes leave.
+  assign r_data_ready = r_burst.bad || (r_allocated && (&slot_beats_q[r_slot]));
   assign r_space = (r_fifo_count + OutCountWidth'(r_pipe_valid_q)) < OutCountWidth'(OutDepth);
   assign r_issue = r_valid && r_data_ready && r_space;
   assign r_last = r_beat_q == r_burst.len;

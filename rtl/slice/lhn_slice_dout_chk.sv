@@ -26,15 +26,25 @@ module lhn_slice_dout_chk
 );
 
   // ---------------------------------------------------------------------------
-  // Beat order per entry
+  // Beat order per line
   // ---------------------------------------------------------------------------
 
-  // Set while an entry has sent beat 0 of a line and not yet its beat 1
-  logic [NUM_ENTRIES-1:0] fwd_open_q;
-  logic [NUM_ENTRIES-1:0] da_open_q;
-  logic [NUM_ENTRIES-1:0] mem_open_q;
-  logic [NUM_ENTRIES-1:0] trk_open_q;
-  logic [NUM_ENTRIES-1:0] out_open_q;
+  // A line is named by its target port and txn_id. The HTID does not name it,
+  // because a READ_ONCE entry can free and take a new line while the data
+  // array still holds its beats.
+  localparam int unsigned LineKeyWidth = PORT_ID_WIDTH + TXN_ID_WIDTH;
+  localparam int unsigned LineKeys = 1 << LineKeyWidth;
+
+  function automatic logic [LineKeyWidth-1:0] line_key(input lhn_dat_t beat);
+    return {beat.tgt_port, beat.txn_id};
+  endfunction
+
+  // Set while a line has sent beat 0 and not yet its beat 1
+  logic [LineKeys-1:0] fwd_open_q;
+  logic [LineKeys-1:0] da_open_q;
+  logic [LineKeys-1:0] mem_open_q;
+  logic [LineKeys-1:0] trk_open_q;
+  logic [LineKeys-1:0] out_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -44,15 +54,11 @@ module lhn_slice_dout_chk
       trk_open_q <= '0;
       out_open_q <= '0;
     end else begin
-      if (fwd_dout_valid && dout_fwd_ready)
-        fwd_open_q[fwd_dout.htid[ENTRY_WIDTH-1:0]] <= !fwd_dout.beat;
-      if (da_dout_valid && dout_da_ready) da_open_q[da_dout.htid[ENTRY_WIDTH-1:0]] <= !da_dout.beat;
-      if (mem_dout_valid && dout_mem_ready)
-        mem_open_q[mem_dout.htid[ENTRY_WIDTH-1:0]] <= !mem_dout.beat;
-      if (trk_dout_valid && dout_trk_ready)
-        trk_open_q[trk_dout.htid[ENTRY_WIDTH-1:0]] <= !trk_dout.beat;
-      if (dout_fab_valid && fab_dout_ready)
-        out_open_q[dout_fab.htid[ENTRY_WIDTH-1:0]] <= !dout_fab.beat;
+      if (fwd_dout_valid && dout_fwd_ready) fwd_open_q[line_key(fwd_dout)] <= !fwd_dout.beat;
+      if (da_dout_valid && dout_da_ready) da_open_q[line_key(da_dout)] <= !da_dout.beat;
+      if (mem_dout_valid && dout_mem_ready) mem_open_q[line_key(mem_dout)] <= !mem_dout.beat;
+      if (trk_dout_valid && dout_trk_ready) trk_open_q[line_key(trk_dout)] <= !trk_dout.beat;
+      if (dout_fab_valid && fab_dout_ready) out_open_q[line_key(dout_fab)] <= !dout_fab.beat;
     end
   end
 
@@ -67,9 +73,8 @@ module lhn_slice_dout_chk
     );
   endproperty
 
-  property p_order(logic valid, logic ready, logic beat, logic [ENTRY_WIDTH-1:0] entry,
-                   logic [NUM_ENTRIES-1:0] open);
-    valid && ready && beat |-> open[entry];
+  property p_order(logic valid, logic ready, lhn_dat_t beat, logic [LineKeys-1:0] open);
+    valid && ready && beat.beat |-> open[line_key(beat)];
   endproperty
 
   // ---------------------------------------------------------------------------
@@ -93,27 +98,19 @@ module lhn_slice_dout_chk
   else $error("lhn_slice_dout tracker beat changed while stalled");
 
   a_fwd_order :
-  assert property (p_order(
-      fwd_dout_valid, dout_fwd_ready, fwd_dout.beat, fwd_dout.htid[ENTRY_WIDTH-1:0], fwd_open_q
-  ))
+  assert property (p_order(fwd_dout_valid, dout_fwd_ready, fwd_dout, fwd_open_q))
   else $error("lhn_slice_dout forwarded beat 1 without beat 0");
 
   a_da_order :
-  assert property (p_order(
-      da_dout_valid, dout_da_ready, da_dout.beat, da_dout.htid[ENTRY_WIDTH-1:0], da_open_q
-  ))
+  assert property (p_order(da_dout_valid, dout_da_ready, da_dout, da_open_q))
   else $error("lhn_slice_dout data array beat 1 without beat 0");
 
   a_mem_order :
-  assert property (p_order(
-      mem_dout_valid, dout_mem_ready, mem_dout.beat, mem_dout.htid[ENTRY_WIDTH-1:0], mem_open_q
-  ))
+  assert property (p_order(mem_dout_valid, dout_mem_ready, mem_dout, mem_open_q))
   else $error("lhn_slice_dout memory beat 1 without beat 0");
 
   a_trk_order :
-  assert property (p_order(
-      trk_dout_valid, dout_trk_ready, trk_dout.beat, trk_dout.htid[ENTRY_WIDTH-1:0], trk_open_q
-  ))
+  assert property (p_order(trk_dout_valid, dout_trk_ready, trk_dout, trk_open_q))
   else $error("lhn_slice_dout tracker beat 1 without beat 0");
 
   // ---------------------------------------------------------------------------
@@ -125,9 +122,7 @@ module lhn_slice_dout_chk
   else $error("lhn_slice_dout output changed while stalled");
 
   a_out_order :
-  assert property (p_order(
-      dout_fab_valid, fab_dout_ready, dout_fab.beat, dout_fab.htid[ENTRY_WIDTH-1:0], out_open_q
-  ))
+  assert property (p_order(dout_fab_valid, fab_dout_ready, dout_fab, out_open_q))
   else $error("lhn_slice_dout output beat 1 before its beat 0");
 
   a_one_grant :

@@ -80,6 +80,7 @@ module lhn_slice
   int                                            init_cycles;
   int                                            retry_percent;
   int                                            latency_max;
+  int                                            beat_gap_max;
   int unsigned                                   cycle;
   logic          [BEATS_PER_LINE*DATA_WIDTH-1:0] memory        [logic     [LINE_ADDR_WIDTH-1:0]];
   entry_t                                        entry         [Entries];
@@ -184,7 +185,8 @@ module lhn_slice
           dat.data     = value[beat*DATA_WIDTH+:DATA_WIDTH];
           dat.poison   = error_line(line);
           dat.resp_err = error_line(line);
-          schedule_dat(dat, due + beat);
+          schedule_dat(dat, due);
+          due += 1 + ((beat_gap_max > 0) ? urand(beat_gap_max + 1) : 0);
         end
         if (msg.req.opcode != OP_READ_ONCE) begin
           entry[index].kind = ENTRY_ACK;
@@ -262,6 +264,9 @@ module lhn_slice
     end
     if (!$value$plusargs("standin_latency=%d", latency_max)) begin
       latency_max = 30;
+    end
+    if (!$value$plusargs("standin_beat_gap=%d", beat_gap_max)) begin
+      beat_gap_max = 0;
     end
   end
 

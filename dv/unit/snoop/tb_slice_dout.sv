@@ -87,7 +87,8 @@ module tb_slice_dout;
 
   lhn_dat_t        sent          [Sources] [$];
   longint unsigned sent_at       [Sources] [$];
-  int unsigned     next_beat     [Sources];
+  lhn_dat_t        plan          [Sources] [$];
+  int unsigned     line_port     [Sources] [16];
   int unsigned     next_line     [Sources];
   int unsigned     taken         [Sources];
   int unsigned     source_pct    [Sources];
@@ -105,14 +106,14 @@ module tb_slice_dout;
     $error("%0d: %s", cycle, message);
   endtask
 
-  function automatic lhn_dat_t make_beat(input int source);
+  function automatic lhn_dat_t line_beat(input int source, input int line, input int beat_index);
     lhn_dat_t beat;
     beat.opcode   = (source == 0) ? DAT_FWD : DAT_READ;
     beat.htid     = {2'd0, 2'(source), 4'(next_line[source] % 16)};
-    beat.tgt_port = PORT_ID_WIDTH'(below(NUM_PORTS));
-    beat.txn_id   = TXN_ID_WIDTH'(below(64));
+    beat.tgt_port = PORT_ID_WIDTH'(line_port[source][line % 16]);
+    beat.txn_id   = {2'(source), 4'(line % 16)};
     beat.state    = CS_S;
-    beat.beat     = 1'(next_beat[source]);
+    beat.beat     = 1'(beat_index);
     beat.poison   = 1'(below(2));
     beat.resp_err = 1'b0;
     beat.be       = BE_WIDTH'(rand32());
@@ -120,6 +121,29 @@ module tb_slice_dout;
       beat.data[index*32+:32] = rand32();
     end
     return beat;
+  endfunction
+
+  // The data array may interleave two lines of one HTID, as for two READ_ONCE
+  // lines of a reused entry, so its plan sometimes holds two lines
+  task automatic plan_lines(input int source);
+    int first;
+    int lines;
+    first = int'(next_line[source]);
+    lines = ((source == 1) && chance(50)) ? 2 : 1;
+    for (int line = first; line < first + lines; line++) begin
+      line_port[source][line%16] = below(NUM_PORTS);
+    end
+    for (int beat_index = 0; beat_index < BEATS_PER_LINE; beat_index++) begin
+      for (int line = first; line < first + lines; line++) begin
+        plan[source].push_back(line_beat(source, line, beat_index));
+      end
+    end
+    next_line[source] += lines;
+  endtask
+
+  function automatic lhn_dat_t make_beat(input int source);
+    if (plan[source].size() == 0) plan_lines(source);
+    return plan[source].pop_front();
   endfunction
 
   // Handshakes are sampled at the falling edge, where every input and output has settled
@@ -147,8 +171,6 @@ module tb_slice_dout;
         sent[source].push_back(beat_sample[source]);
         sent_at[source].push_back(cycle);
         taken[source]++;
-        next_beat[source] = 1 - next_beat[source];
-        if (next_beat[source] == 0) next_line[source]++;
       end
     end
     if (out_taken_sample) begin
@@ -221,7 +243,7 @@ module tb_slice_dout;
     for (int source = 0; source < Sources; source++) begin
       in_valid[source]   = 1'b0;
       in_beat[source]    = '0;
-      next_beat[source]  = 0;
+      plan[source].delete();
       next_line[source]  = 0;
       taken[source]      = 0;
       source_pct[source] = 0;
