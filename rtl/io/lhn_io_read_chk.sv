@@ -7,36 +7,36 @@ module lhn_io_read_chk
   import lhn_pkg::*;
   import lhn_io_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    init_done,
-    input logic                    hn_io_ar_ready,
-    input logic [IO_TABLE_WIDTH:0] accept_ptr_q,
-    input logic [IO_TABLE_WIDTH:0] split_ptr_q,
-    input logic [IO_TABLE_WIDTH:0] r_ptr_q,
-    input logic [ IO_SLOT_WIDTH:0] head_q,
-    input logic [ IO_SLOT_WIDTH:0] issue_q,
-    input logic [ IO_SLOT_WIDTH:0] tail_q,
-    input logic                    r_issue,
-    input logic                    r_data_ready,
-    input logic                    split_alloc,
-    input logic                    rd_req_valid,
-    input logic [ IO_SLOT_WIDTH-1:0] rd_req_slot,
-    input logic                    rd_req_ready,
-    input logic                    dat_valid,
-    input logic [TXN_ID_WIDTH-1:0] dat_txn_id,
-    input logic                    dat_beat,
-    input logic                    error_valid,
-    input logic [ IO_SLOT_WIDTH-1:0] error_slot
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     init_done,
+    input logic                     hn_io_ar_ready,
+    input logic [ IO_TABLE_WIDTH:0] accept_ptr_q,
+    input logic [ IO_TABLE_WIDTH:0] split_ptr_q,
+    input logic [ IO_TABLE_WIDTH:0] r_ptr_q,
+    input logic [  IO_SLOT_WIDTH:0] head_q,
+    input logic [  IO_SLOT_WIDTH:0] issue_q,
+    input logic [  IO_SLOT_WIDTH:0] tail_q,
+    input logic                     r_issue,
+    input logic                     r_data_ready,
+    input logic                     split_alloc,
+    input logic                     rd_req_valid,
+    input logic [IO_SLOT_WIDTH-1:0] rd_req_slot,
+    input logic                     rd_req_ready,
+    input logic                     dat_valid,
+    input logic [ TXN_ID_WIDTH-1:0] dat_txn_id,
+    input logic                     dat_beat,
+    input logic                     error_valid,
+    input logic [IO_SLOT_WIDTH-1:0] error_slot
 );
 
   // ---------------------------------------------------------------------------
   // Beats still to come per slot
   // ---------------------------------------------------------------------------
 
-  logic [IO_SLOTS-1:0][BEATS_PER_LINE-1:0] owed_q;
-  logic [IO_SLOT_WIDTH-1:0]                dat_slot;
-  logic [IO_SLOT_WIDTH-1:0]                alloc_slot;
+  logic [     IO_SLOTS-1:0][BEATS_PER_LINE-1:0] owed_q;
+  logic [IO_SLOT_WIDTH-1:0]                     dat_slot;
+  logic [IO_SLOT_WIDTH-1:0]                     alloc_slot;
 
   assign dat_slot   = dat_txn_id[IO_SLOT_WIDTH-1:0];
   assign alloc_slot = head_q[IO_SLOT_WIDTH-1:0];

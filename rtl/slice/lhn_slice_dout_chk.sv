@@ -35,9 +35,17 @@ module lhn_slice_dout_chk
   localparam int unsigned LineKeyWidth = PORT_ID_WIDTH + TXN_ID_WIDTH;
   localparam int unsigned LineKeys = 1 << LineKeyWidth;
 
-  function automatic logic [LineKeyWidth-1:0] line_key(input lhn_dat_t beat);
-    return {beat.tgt_port, beat.txn_id};
-  endfunction
+  logic [LineKeyWidth-1:0] fwd_key;
+  logic [LineKeyWidth-1:0] da_key;
+  logic [LineKeyWidth-1:0] mem_key;
+  logic [LineKeyWidth-1:0] trk_key;
+  logic [LineKeyWidth-1:0] out_key;
+
+  assign fwd_key = {fwd_dout.tgt_port, fwd_dout.txn_id};
+  assign da_key  = {da_dout.tgt_port, da_dout.txn_id};
+  assign mem_key = {mem_dout.tgt_port, mem_dout.txn_id};
+  assign trk_key = {trk_dout.tgt_port, trk_dout.txn_id};
+  assign out_key = {dout_fab.tgt_port, dout_fab.txn_id};
 
   // Set while a line has sent beat 0 and not yet its beat 1
   logic [LineKeys-1:0] fwd_open_q;
@@ -54,11 +62,21 @@ module lhn_slice_dout_chk
       trk_open_q <= '0;
       out_open_q <= '0;
     end else begin
-      if (fwd_dout_valid && dout_fwd_ready) fwd_open_q[line_key(fwd_dout)] <= !fwd_dout.beat;
-      if (da_dout_valid && dout_da_ready) da_open_q[line_key(da_dout)] <= !da_dout.beat;
-      if (mem_dout_valid && dout_mem_ready) mem_open_q[line_key(mem_dout)] <= !mem_dout.beat;
-      if (trk_dout_valid && dout_trk_ready) trk_open_q[line_key(trk_dout)] <= !trk_dout.beat;
-      if (dout_fab_valid && fab_dout_ready) out_open_q[line_key(dout_fab)] <= !dout_fab.beat;
+      if (fwd_dout_valid && dout_fwd_ready) begin
+        fwd_open_q[fwd_key] <= !fwd_dout.beat;
+      end
+      if (da_dout_valid && dout_da_ready) begin
+        da_open_q[da_key] <= !da_dout.beat;
+      end
+      if (mem_dout_valid && dout_mem_ready) begin
+        mem_open_q[mem_key] <= !mem_dout.beat;
+      end
+      if (trk_dout_valid && dout_trk_ready) begin
+        trk_open_q[trk_key] <= !trk_dout.beat;
+      end
+      if (dout_fab_valid && fab_dout_ready) begin
+        out_open_q[out_key] <= !dout_fab.beat;
+      end
     end
   end
 
@@ -73,8 +91,9 @@ module lhn_slice_dout_chk
     );
   endproperty
 
-  property p_order(logic valid, logic ready, lhn_dat_t beat, logic [LineKeys-1:0] open);
-    valid && ready && beat.beat |-> open[line_key(beat)];
+  property p_order(logic valid, logic ready, logic beat, logic [LineKeyWidth-1:0] key,
+                   logic [LineKeys-1:0] open);
+    valid && ready && beat |-> open[key];
   endproperty
 
   // ---------------------------------------------------------------------------
@@ -98,19 +117,19 @@ module lhn_slice_dout_chk
   else $error("lhn_slice_dout tracker beat changed while stalled");
 
   a_fwd_order :
-  assert property (p_order(fwd_dout_valid, dout_fwd_ready, fwd_dout, fwd_open_q))
+  assert property (p_order(fwd_dout_valid, dout_fwd_ready, fwd_dout.beat, fwd_key, fwd_open_q))
   else $error("lhn_slice_dout forwarded beat 1 without beat 0");
 
   a_da_order :
-  assert property (p_order(da_dout_valid, dout_da_ready, da_dout, da_open_q))
+  assert property (p_order(da_dout_valid, dout_da_ready, da_dout.beat, da_key, da_open_q))
   else $error("lhn_slice_dout data array beat 1 without beat 0");
 
   a_mem_order :
-  assert property (p_order(mem_dout_valid, dout_mem_ready, mem_dout, mem_open_q))
+  assert property (p_order(mem_dout_valid, dout_mem_ready, mem_dout.beat, mem_key, mem_open_q))
   else $error("lhn_slice_dout memory beat 1 without beat 0");
 
   a_trk_order :
-  assert property (p_order(trk_dout_valid, dout_trk_ready, trk_dout, trk_open_q))
+  assert property (p_order(trk_dout_valid, dout_trk_ready, trk_dout.beat, trk_key, trk_open_q))
   else $error("lhn_slice_dout tracker beat 1 without beat 0");
 
   // ---------------------------------------------------------------------------
@@ -122,7 +141,7 @@ module lhn_slice_dout_chk
   else $error("lhn_slice_dout output changed while stalled");
 
   a_out_order :
-  assert property (p_order(dout_fab_valid, fab_dout_ready, dout_fab, out_open_q))
+  assert property (p_order(dout_fab_valid, fab_dout_ready, dout_fab.beat, out_key, out_open_q))
   else $error("lhn_slice_dout output beat 1 before its beat 0");
 
   a_one_grant :

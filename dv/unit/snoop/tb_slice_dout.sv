@@ -85,9 +85,9 @@ module tb_slice_dout;
   // Sources: lines of two beats, each source on its own entries
   // ---------------------------------------------------------------------------
 
-  lhn_dat_t        sent          [Sources] [$];
-  longint unsigned sent_at       [Sources] [$];
-  lhn_dat_t        plan          [Sources] [$];
+  lhn_dat_t        sent          [Sources] [ $];
+  longint unsigned sent_at       [Sources] [ $];
+  lhn_dat_t        plan          [Sources] [ $];
   int unsigned     line_port     [Sources] [16];
   int unsigned     next_line     [Sources];
   int unsigned     taken         [Sources];
@@ -110,7 +110,7 @@ module tb_slice_dout;
     lhn_dat_t beat;
     beat.opcode   = (source == 0) ? DAT_FWD : DAT_READ;
     beat.htid     = {2'd0, 2'(source), 4'(next_line[source] % 16)};
-    beat.tgt_port = PORT_ID_WIDTH'(line_port[source][line % 16]);
+    beat.tgt_port = PORT_ID_WIDTH'(line_port[source][line%16]);
     beat.txn_id   = {2'(source), 4'(line % 16)};
     beat.state    = CS_S;
     beat.beat     = 1'(beat_index);
@@ -125,7 +125,7 @@ module tb_slice_dout;
 
   // The data array may interleave two lines of one HTID, as for two READ_ONCE
   // lines of a reused entry, so its plan sometimes holds two lines
-  task automatic plan_lines(input int source);
+  function automatic void plan_lines(input int source);
     int first;
     int lines;
     first = int'(next_line[source]);
@@ -139,7 +139,7 @@ module tb_slice_dout;
       end
     end
     next_line[source] += lines;
-  endtask
+  endfunction
 
   function automatic lhn_dat_t make_beat(input int source);
     if (plan[source].size() == 0) plan_lines(source);
@@ -241,8 +241,8 @@ module tb_slice_dout;
     fwd_checked    = 0;
     fwd_timing     = 1'b0;
     for (int source = 0; source < Sources; source++) begin
-      in_valid[source]   = 1'b0;
-      in_beat[source]    = '0;
+      in_valid[source] = 1'b0;
+      in_beat[source]  = '0;
       plan[source].delete();
       next_line[source]  = 0;
       taken[source]      = 0;
