@@ -331,14 +331,24 @@ Data path
 ---------
 
 The SLC data array is four banks of single-port macros, one line in one
-bank. Each 64-bit word is stored with 8 SECDED check bits, 288 bits per
-beat. Reads return one beat per cycle to the slice's DAT out, to a line
-buffer or to a write-back buffer slot, corrected on the way. A masked write
-reads the affected words, corrects, merges and re-encodes them, and full
-words are written directly. An uncorrectable word is returned poisoned and
-counted. A poisoned word is stored with a reserved check pattern that reads
-back as poisoned. Requests to one bank are served in order, so a victim
-read always precedes a later fill of the same way.
+bank. Each 64-bit word is stored with its poison bit and 8 SECDED check bits
+as one 73-bit code word, 292 bits per beat. Reads return one beat per cycle
+to the slice's DAT out, to a line buffer or to a write-back buffer slot,
+corrected on the way. A masked write reads the affected words, corrects,
+merges and re-encodes them, and full words are written directly. An
+uncorrectable word is returned poisoned and counted. Requests to one bank
+are served in order, so a victim read always precedes a later fill of the
+same way.
+
+The poison bit is a data bit of the code, so a single-bit error anywhere in
+the code word, the poison bit included, is corrected and a poisoned word
+stays poisoned. A double-bit error is detected. The SF, SLC tag and data
+codes are Hsiao codes built by one rule. Code data bit i has the i-th
+check-bit column of odd weight three or more, taken by increasing weight and
+then by increasing value, and check bit j has the column with only bit j
+set. The data word's code data bits are its 64 data bits followed by the
+poison bit. A code word is stored as check bits above the poison bit above
+the data, so a data lane holds {check[7:0], poison, data[63:0]}.
 
 The slice's DAT out merge takes beats from four sources (forward
 pass-through, data array, memory and tracker) with a per-beat round-robin
@@ -483,9 +493,9 @@ package. Mbit and Kbit are 10^6 and 10^3 bits.
      - 1,966,080
      - 1.97 Mbit
    * - SLC data
-     - 16,384 lines x 8 words x (64 + 8)
-     - 9,437,184
-     - 9.44 Mbit
+     - 16,384 lines x 8 words x (64 + 1 + 8)
+     - 9,568,256
+     - 9.57 Mbit
    * - SLC tags
      - 1,024 sets x 16 ways x (34 + 7)
      - 671,744
@@ -512,10 +522,10 @@ package. Mbit and Kbit are 10^6 and 10^3 bits.
      - 11 Kbit
    * - Total
      -
-     - 12,160,256
-     - 12.2 Mbit
+     - 12,291,328
+     - 12.3 Mbit
 
-The four slices hold 48.6 Mbit, all behind the RAM wrapper. Arrays over
+The four slices hold 49.2 Mbit, all behind the RAM wrapper. Arrays over
 4,096 bits map to SRAM macros, and smaller ones to flops.
 
 ===============

@@ -1504,7 +1504,7 @@ the following table.
      - TAG_UNCORR
    * - SLC data word, single-bit error
      - slice
-     - Corrected on the read
+     - Corrected on the read. A poisoned word is returned poisoned.
      - DATA_CORR
    * - SLC data word, double-bit error
      - slice
@@ -1515,8 +1515,9 @@ the following table.
 A message that is dropped still returns its credit. A requester that
 receives ERROR for a txn_id it reused cannot tell it from an answer to its
 outstanding request, which is why reuse is an error. A poisoned word written
-into the SLC is stored with a reserved check pattern. It reads back as
-poisoned and is not counted as DATA_UNCORR.
+into the SLC keeps its poison as a data bit of its SECDED code word. It reads
+back as poisoned and is not counted as DATA_UNCORR, and a single-bit error in
+it, on the poison bit as well, is corrected without losing the poison.
 
 ==================
 I/O coherence port

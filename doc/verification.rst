@@ -91,7 +91,16 @@ have testbenches in ``dv/unit/common``.
      - Checks
      - Status
    * - Library cells
-     - FIFO, skid buffer, arbiters, RAM wrappers, SECDED, reset synchronizer
+     - FIFO, skid buffer, arbiters, RAM wrappers, SECDED, reset synchronizer.
+       SECDED is checked at each code width for every single-bit and
+       double-bit error of clean and poisoned words, against an encoder of
+       the testbench.
+     - in the tree, status kept by the test lists
+   * - SLC data array
+     - Random reads and masked writes against a byte-level array model.
+       Every single-bit error of a clean and of a poisoned stored word, and
+       a double-bit error on each bit, with stored code words and syndromes
+       from an encoder of the testbench.
      - in the tree, status kept by the test lists
    * - Tracker
      - Pools, chains, retry FIFOs, grant order, reservations, claim

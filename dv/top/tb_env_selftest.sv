@@ -343,7 +343,7 @@ module tb_env_selftest;
     expect_true(GENERAL_ENTRIES + EVICT_ENTRIES + BINV_ENTRIES + MAINT_ENTRIES == NUM_ENTRIES && MAINT_ENTRIES == 2,
                 "tracker pools of 50, 8, 4 and 2 entries");
     expect_true(RETRY_FIFO_DEPTH == 17 * 64, "retry FIFO holds 17 x 64 IDs");
-    expect_true(SF_CODE_WIDTH == 60 && TAG_CODE_WIDTH == 41 && PLRU_WIDTH == 15 && BEAT_CODE_WIDTH == 288,
+    expect_true(SF_CODE_WIDTH == 60 && TAG_CODE_WIDTH == 41 && PLRU_WIDTH == 15 && BEAT_CODE_WIDTH == 292,
                 "SF, tag, pseudo-LRU and data code widths");
     expect_true(WBB_LINES == 16 && WRITE_TABLE_SIZE == 32 && MEM_READS_MAX == 64 && MEM_WRITES_MAX == 32,
                 "write-back buffer and memory outstanding limits");

@@ -1,13 +1,15 @@
 // -----------------------------------------------------------------------------
 // lhn_secded_dec.sv
-// SECDED decoder with correction and poison detection
+// SECDED decoder with correction and optional poison bit
 // -----------------------------------------------------------------------------
 
 module lhn_secded_dec #(
     parameter int DATA_WIDTH  = 64,
-    parameter int CHECK_WIDTH = lhn_secded_pkg::check_width(DATA_WIDTH)
+    parameter bit POISON_BIT  = 1'b0,
+    parameter int CHECK_WIDTH = lhn_secded_pkg::check_width(DATA_WIDTH + int'(POISON_BIT))
 ) (
     input  logic [ DATA_WIDTH-1:0] data,
+    input  logic                   poison,
     input  logic [CHECK_WIDTH-1:0] check,
     output logic [ DATA_WIDTH-1:0] corrected_data,
     output logic [CHECK_WIDTH-1:0] syndrome,
@@ -16,26 +18,24 @@ module lhn_secded_dec #(
     output logic                   poisoned
 );
 
+  localparam int CodeDataWidth = DATA_WIDTH + int'(POISON_BIT);
+
   localparam lhn_secded_pkg::column_table_t Columns = lhn_secded_pkg::columns(
-      DATA_WIDTH, CHECK_WIDTH
+      CodeDataWidth, CHECK_WIDTH
   );
 
-  logic [CHECK_WIDTH-1:0] expected_check;
-  logic [ DATA_WIDTH-1:0] data_flip;
-  logic                   check_match;
-  logic                   syndrome_odd;
-
-  // All ones must stay outside the column set for poison to decode as uncorrectable
-  if (Columns[DATA_WIDTH-1][CHECK_WIDTH-1:0] == {CHECK_WIDTH{1'b1}}) begin : g_poison_check
-    $error("DATA_WIDTH %0d uses the all-ones column", DATA_WIDTH);
-  end
+  logic [  CHECK_WIDTH-1:0] expected_check;
+  logic [CodeDataWidth-1:0] data_flip;
+  logic                     check_match;
+  logic                     syndrome_odd;
 
   lhn_secded_enc #(
       .DATA_WIDTH (DATA_WIDTH),
+      .POISON_BIT (POISON_BIT),
       .CHECK_WIDTH(CHECK_WIDTH)
   ) u_enc (
       .data  (data),
-      .poison(1'b0),
+      .poison(poison),
       .check (expected_check)
   );
 
@@ -43,20 +43,25 @@ module lhn_secded_dec #(
 
   // Column match
   always_comb begin
-    for (int index = 0; index < DATA_WIDTH; index++) begin
+    for (int index = 0; index < CodeDataWidth; index++) begin
       data_flip[index] = syndrome == Columns[index][CHECK_WIDTH-1:0];
     end
   end
 
-  assign check_match    = $onehot(syndrome);
-  assign syndrome_odd   = ^syndrome;
+  assign check_match = $onehot(syndrome);
+  assign syndrome_odd = ^syndrome;
 
   // Flags
-  assign single_error   = syndrome_odd && ((|data_flip) || check_match);
-  assign double_error   = (|syndrome) && !single_error;
-  assign corrected_data = data ^ data_flip;
+  assign single_error = syndrome_odd && ((|data_flip) || check_match);
+  assign double_error = (|syndrome) && !single_error;
 
-  // Inverted check bits give an all-ones syndrome, which matches no column, so a poisoned word is never correctable.
-  assign poisoned = &syndrome;
+  assign corrected_data = data ^ data_flip[DATA_WIDTH-1:0];
+
+  // Poison is corrected like any data bit. Under a double error it is the stored bit.
+  if (POISON_BIT) begin : g_poison
+    assign poisoned = poison ^ data_flip[DATA_WIDTH];
+  end else begin : g_no_poison
+    assign poisoned = 1'b0;
+  end
 
 endmodule

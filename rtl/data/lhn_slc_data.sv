@@ -58,6 +58,8 @@ module lhn_slc_data
   localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned WordIndexW = $clog2(WORDS_PER_BEAT);
+  localparam int unsigned PoisonOffset = WORD_WIDTH;
+  localparam int unsigned CheckOffset = WORD_WIDTH + WORD_POISON_WIDTH;
 
   // The pipeline may present a request one cycle after it sampled da_pipe_space, so space is
   // advertised only while every bank can still take two lines.
@@ -379,7 +381,6 @@ module lhn_slc_data
   logic     [ WORDS_PER_BEAT-1:0]                       s1_double;
   logic     [ WORDS_PER_BEAT-1:0]                       s1_poisoned;
   logic     [ WORDS_PER_BEAT-1:0]                       s1_bad;
-  logic     [ WORDS_PER_BEAT-1:0]                       s1_uncorr;
   logic     [ WORDS_PER_BEAT-1:0][WORD_CHECK_WIDTH-1:0] s1_syndrome;
   logic                                                 s1_to_port;
 
@@ -419,10 +420,12 @@ module lhn_slc_data
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_decode
     lhn_secded_dec #(
         .DATA_WIDTH (WORD_WIDTH),
+        .POISON_BIT (1'b1),
         .CHECK_WIDTH(WORD_CHECK_WIDTH)
     ) u_dec (
         .data          (s1_code[word*WORD_CODE_WIDTH+:WORD_WIDTH]),
-        .check         (s1_code[word*WORD_CODE_WIDTH+WORD_WIDTH+:WORD_CHECK_WIDTH]),
+        .poison        (s1_code[word*WORD_CODE_WIDTH+PoisonOffset]),
+        .check         (s1_code[word*WORD_CODE_WIDTH+CheckOffset+:WORD_CHECK_WIDTH]),
         .corrected_data(s1_data[word]),
         .syndrome      (s1_syndrome[word]),
         .single_error  (s1_single[word]),
@@ -431,9 +434,8 @@ module lhn_slc_data
     );
   end
 
-  // A stored poison pattern is not a new error, so it is returned poisoned without an event
+  // A double error is returned poisoned. Stored poison is not an error and raises no event.
   assign s1_bad     = s1_double | s1_poisoned;
-  assign s1_uncorr  = s1_double & ~s1_poisoned;
   assign s1_to_port = s1_valid_q && !s1_op_q.rmw && (s1_op_q.dest == DEST_PORT);
 
   // ---------------------------------------------------------------------------
@@ -616,6 +618,7 @@ module lhn_slc_data
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_encode
     lhn_secded_enc #(
         .DATA_WIDTH (WORD_WIDTH),
+        .POISON_BIT (1'b1),
         .CHECK_WIDTH(WORD_CHECK_WIDTH)
     ) u_enc (
         .data  (write_words[word]),
@@ -625,7 +628,7 @@ module lhn_slc_data
 
     // Injection flips data bit 0, and bit 1 as well for a double error
     always_comb begin
-      write_lane_code[word] = {write_check[word], write_words[word]};
+      write_lane_code[word] = {write_check[word], write_poison[word], write_words[word]};
       if (inject_lane[word]) begin
         write_lane_code[word][0] = !write_lane_code[word][0];
         if (inject_double_q) begin
@@ -709,15 +712,15 @@ module lhn_slc_data
   always_comb begin
     event_word = '0;
     for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
-      if ((s1_uncorr != '0) ? s1_uncorr[word] : s1_single[word]) begin
+      if ((s1_double != '0) ? s1_double[word] : s1_single[word]) begin
         event_word = WordIndexW'(word);
       end
     end
   end
 
-  assign event_valid_d     = s1_valid_q && ((s1_uncorr != '0) || (s1_single != '0));
+  assign event_valid_d     = s1_valid_q && ((s1_double != '0) || (s1_single != '0));
   assign event_d.valid     = 1'b1;
-  assign event_d.err_class = (s1_uncorr != '0) ? ERR_DATA_UNCORR : ERR_DATA_CORR;
+  assign event_d.err_class = (s1_double != '0) ? ERR_DATA_UNCORR : ERR_DATA_CORR;
   assign event_d.syndrome  = s1_syndrome[event_word];
   assign event_d.addr      = '0;
   assign event_d.slice     = strap_slice_id;

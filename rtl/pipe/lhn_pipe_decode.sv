@@ -44,6 +44,7 @@ module lhn_pipe_decode
         .CHECK_WIDTH(SF_CHECK_WIDTH)
     ) u_dec (
         .data          (sf_code_p2[way][SF_DATA_WIDTH-1:0]),
+        .poison        (1'b0),
         .check         (sf_code_p2[way][SF_CODE_WIDTH-1:SF_DATA_WIDTH]),
         .corrected_data(corrected),
         .syndrome      (sf_view_p2.syndrome[way]),
@@ -75,6 +76,7 @@ module lhn_pipe_decode
         .CHECK_WIDTH(TAG_CHECK_WIDTH)
     ) u_dec (
         .data          (tag_code_p2[way][TAG_DATA_WIDTH-1:0]),
+        .poison        (1'b0),
         .check         (tag_code_p2[way][TAG_CODE_WIDTH-1:TAG_DATA_WIDTH]),
         .corrected_data(corrected),
         .syndrome      (tag_view_p2.syndrome[way]),

@@ -91,8 +91,9 @@ package lhn_pkg;
   localparam int unsigned TAG_CODE_WIDTH    = TAG_DATA_WIDTH + TAG_CHECK_WIDTH;
   localparam int unsigned PLRU_WIDTH        = SLC_WAYS - 1;
 
+  localparam int unsigned WORD_POISON_WIDTH = 1;
   localparam int unsigned WORD_CHECK_WIDTH  = 8;
-  localparam int unsigned WORD_CODE_WIDTH   = WORD_WIDTH + WORD_CHECK_WIDTH;
+  localparam int unsigned WORD_CODE_WIDTH   = WORD_WIDTH + WORD_POISON_WIDTH + WORD_CHECK_WIDTH;
   localparam int unsigned BEAT_CODE_WIDTH   = WORDS_PER_BEAT * WORD_CODE_WIDTH;
 
   // ---------------------------------------------------------------------------

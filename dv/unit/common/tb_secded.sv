@@ -26,6 +26,7 @@ module tb_secded;
   // Slice data words, snoop filter entries and SLC tags
   tb_secded_harness #(
       .DATA_WIDTH (64),
+      .POISON_BIT (1'b1),
       .CHECK_WIDTH(8),
       .SEED_OFFSET(0)
   ) u_data_word (

@@ -4,11 +4,11 @@
 // -----------------------------------------------------------------------------
 
 module tb_secded_harness #(
-    parameter int DATA_WIDTH   = 64,
-    parameter int CHECK_WIDTH  = 8,
-    parameter int WORDS        = 8,
-    parameter int POISON_WORDS = 64,
-    parameter int SEED_OFFSET  = 0
+    parameter int DATA_WIDTH  = 64,
+    parameter bit POISON_BIT  = 1'b0,
+    parameter int CHECK_WIDTH = 8,
+    parameter int WORDS       = 8,
+    parameter int SEED_OFFSET = 0
 ) (
     input  logic clk,
     input  int   seed,
@@ -16,22 +16,78 @@ module tb_secded_harness #(
     output int   errors
 );
 
-  localparam int CodeWidth = DATA_WIDTH + CHECK_WIDTH;
+  localparam int CodeDataWidth = DATA_WIDTH + int'(POISON_BIT);
+  localparam int CodeWidth = CodeDataWidth + CHECK_WIDTH;
+
+  // ---------------------------------------------------------------------------
+  // Reference code
+  // ---------------------------------------------------------------------------
+
+  // Code bit i, counted from data bit 0 with poison after the data and the
+  // check bits last, has this column. Data and poison take the odd columns of
+  // weight three or more by weight and then by value, check bit j the column 1 << j.
+  logic [CHECK_WIDTH-1:0] column[CodeWidth];
+
+  function automatic int ones(input int value);
+    int count;
+    count = 0;
+    for (int bit_index = 0; bit_index < 32; bit_index++) count += (value >> bit_index) & 1;
+    return count;
+  endfunction
+
+  function automatic void build_columns();
+    int index;
+    index = 0;
+    for (int weight = 3; weight <= CHECK_WIDTH; weight += 2) begin
+      for (int value = 0; value < (1 << CHECK_WIDTH); value++) begin
+        if ((ones(value) == weight) && (index < CodeDataWidth)) begin
+          column[index] = CHECK_WIDTH'(value);
+          index++;
+        end
+      end
+    end
+    for (int bit_index = 0; bit_index < CHECK_WIDTH; bit_index++) begin
+      column[CodeDataWidth+bit_index] = CHECK_WIDTH'(1 << bit_index);
+    end
+  endfunction
+
+  function automatic logic [CHECK_WIDTH-1:0] syndrome_of(input logic [CodeWidth-1:0] bits);
+    logic [CHECK_WIDTH-1:0] value;
+    value = '0;
+    for (int index = 0; index < CodeWidth; index++) begin
+      if (bits[index]) value ^= column[index];
+    end
+    return value;
+  endfunction
+
+  // Codeword as {check, poison, data}, or {check, data} without a poison bit
+  function automatic logic [CodeWidth-1:0] codeword(input logic [DATA_WIDTH-1:0] data_value,
+                                                    input logic poison_value);
+    logic [CodeWidth-1:0] word;
+    word = '0;
+    word[DATA_WIDTH-1:0] = data_value;
+    if (POISON_BIT) word[DATA_WIDTH] = poison_value;
+    word[CodeWidth-1-:CHECK_WIDTH] = syndrome_of(word);
+    return word;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Encoder and decoder
+  // ---------------------------------------------------------------------------
 
   logic [ DATA_WIDTH-1:0] data;
   logic                   poison;
   logic [CHECK_WIDTH-1:0] check;
-  logic [ DATA_WIDTH-1:0] stored_data;
-  logic [CHECK_WIDTH-1:0] stored_check;
+  logic [  CodeWidth-1:0] stored;
   logic [ DATA_WIDTH-1:0] corrected_data;
   logic [CHECK_WIDTH-1:0] syndrome;
   logic                   single_error;
   logic                   double_error;
   logic                   poisoned;
-  int                     aliased_doubles;
 
   lhn_secded_enc #(
-      .DATA_WIDTH(DATA_WIDTH)
+      .DATA_WIDTH(DATA_WIDTH),
+      .POISON_BIT(POISON_BIT)
   ) u_enc (
       .data  (data),
       .poison(poison),
@@ -39,10 +95,12 @@ module tb_secded_harness #(
   );
 
   lhn_secded_dec #(
-      .DATA_WIDTH(DATA_WIDTH)
+      .DATA_WIDTH(DATA_WIDTH),
+      .POISON_BIT(POISON_BIT)
   ) u_dec (
-      .data          (stored_data),
-      .check         (stored_check),
+      .data          (stored[DATA_WIDTH-1:0]),
+      .poison        (POISON_BIT ? stored[CodeDataWidth-1] : 1'b0),
+      .check         (stored[CodeWidth-1-:CHECK_WIDTH]),
       .corrected_data(corrected_data),
       .syndrome      (syndrome),
       .single_error  (single_error),
@@ -59,25 +117,47 @@ module tb_secded_harness #(
     return word;
   endfunction
 
-  // Store the codeword with the given bits flipped once the encoder has settled
-  task automatic store(input logic [CodeWidth-1:0] flip);
-    #1;
-    {stored_check, stored_data} = {check, data} ^ flip;
-    @(posedge clk);
-  endtask
-
   task automatic fail(input string what);
     errors++;
-    $error("width %0d data %h flip: %s (single %b double %b poisoned %b syndrome %h)", DATA_WIDTH,
-           data, what, single_error, double_error, poisoned, syndrome);
+    $error("width %0d data %h poison %b: %s (single %b double %b poisoned %b syndrome %h)",
+           DATA_WIDTH, data, poison, what, single_error, double_error, poisoned, syndrome);
   endtask
 
+  // Present the reference codeword with the given bits flipped to the decoder
+  task automatic store(input logic [CodeWidth-1:0] flip);
+    stored = codeword(data, poison) ^ flip;
+    #1;
+  endtask
+
+  task automatic check_single(input int position);
+    store(CodeWidth'(1) << position);
+    if ((corrected_data != data) || (poisoned != poison) || !single_error || double_error ||
+        (syndrome != column[position])) begin
+      fail($sformatf("single error at bit %0d, syndrome expected %h", position, column[position]));
+    end
+  endtask
+
+  task automatic check_double(input int first, input int second);
+    logic [CHECK_WIDTH-1:0] expected;
+    expected = column[first] ^ column[second];
+    store((CodeWidth'(1) << first) | (CodeWidth'(1) << second));
+    if (single_error || !double_error || (syndrome != expected)) begin
+      fail($sformatf(
+           "double error at bits %0d and %0d, syndrome expected %h", first, second, expected));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sweep
+  // ---------------------------------------------------------------------------
+
   initial begin
-    done            = 1'b0;
-    errors          = 0;
-    aliased_doubles = 0;
-    poison          = 1'b0;
-    data            = '0;
+    done   = 1'b0;
+    errors = 0;
+    poison = 1'b0;
+    data   = '0;
+    stored = '0;
+    build_columns();
     @(posedge clk);
     void'($urandom(seed + SEED_OFFSET));
 
@@ -85,54 +165,50 @@ module tb_secded_harness #(
       fail($sformatf("check width %0d", $bits(check)));
     end
 
-    for (int word = 0; word < WORDS; word++) begin
-      case (word)
-        0:       data = '0;
-        1:       data = '1;
-        default: data = random_word();
-      endcase
+    for (int kind = 0; kind < (POISON_BIT ? 2 : 1); kind++) begin
+      for (int word = 0; word < WORDS; word++) begin
+        poison = 1'(kind);
+        case (word)
+          0:       data = '0;
+          1:       data = '1;
+          default: data = random_word();
+        endcase
 
-      // Clean word
-      store('0);
-      if ((corrected_data != data) || single_error || double_error || poisoned || (syndrome != '0)) begin
-        fail("clean word");
-      end
-
-      // Every single-bit error
-      for (int first = 0; first < CodeWidth; first++) begin
-        store(CodeWidth'(1) << first);
-        if ((corrected_data != data) || !single_error || double_error || poisoned) begin
-          fail($sformatf("single error at bit %0d", first));
+        // Encoder against the reference
+        store('0);
+        if (check != codeword(data, poison) [CodeWidth-1-:CHECK_WIDTH]) begin
+          fail($sformatf(
+               "encoder check %h, reference %h",
+               check,
+               codeword(
+                   data, poison
+               ) [CodeWidth-1-:CHECK_WIDTH]
+               ));
         end
-      end
 
-      // Every double-bit error
-      for (int first = 0; first < CodeWidth; first++) begin
-        for (int second = first + 1; second < CodeWidth; second++) begin
-          store((CodeWidth'(1) << first) | (CodeWidth'(1) << second));
-          if (single_error || !double_error) begin
-            fail($sformatf("double error at bits %0d and %0d", first, second));
-          end
-          if (poisoned) begin
-            aliased_doubles++;
+        // Clean word
+        if ((corrected_data != data) || (poisoned != poison) || single_error || double_error ||
+            (syndrome != '0)) begin
+          fail("clean word");
+        end
+
+        // Every single-bit error
+        for (int position = 0; position < CodeWidth; position++) begin
+          check_single(position);
+        end
+
+        // Every double-bit error
+        for (int first = 0; first < CodeWidth; first++) begin
+          for (int second = first + 1; second < CodeWidth; second++) begin
+            check_double(first, second);
           end
         end
+        @(posedge clk);
       end
     end
 
-    // Poisoned words
-    poison = 1'b1;
-    for (int word = 0; word < POISON_WORDS; word++) begin
-      data = (word == 0) ? '0 : random_word();
-      store('0);
-      if (!poisoned || single_error || !double_error) begin
-        fail("poisoned word");
-      end
-    end
-
-    $display(
-        "width %0d+%0d: %0d words, every single and double error, %0d poisoned words, %0d double errors read as poisoned",
-        DATA_WIDTH, CHECK_WIDTH, WORDS, POISON_WORDS, aliased_doubles);
+    $display("width %0d+%0d+%0d: %0d words of each kind, every single and double error",
+             DATA_WIDTH, int'(POISON_BIT), CHECK_WIDTH, WORDS);
     done = 1'b1;
   end
 

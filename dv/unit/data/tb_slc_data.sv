@@ -140,6 +140,63 @@ module tb_slc_data;
   logic    [ SLC_SET_WIDTH-1:0] line_set    [Lines];
   logic    [ SLC_WAY_WIDTH-1:0] line_way    [Lines];
 
+  // ---------------------------------------------------------------------------
+  // Reference code
+  // ---------------------------------------------------------------------------
+
+  // A lane holds {check, poison, data}. Data bit i, with poison as bit 64, has
+  // the i-th odd column of weight three or more, by weight and then by value.
+  // Check bit j has the column 1 << j.
+  localparam int unsigned CodeDataBits = WORD_WIDTH + 1;
+  localparam int unsigned CodeCheckBits = 8;
+  localparam int unsigned LaneBits = CodeDataBits + CodeCheckBits;
+
+  logic [CodeCheckBits-1:0] code_column[LaneBits];
+
+  function automatic int ones(input int value);
+    int count;
+    count = 0;
+    for (int bit_index = 0; bit_index < 32; bit_index++) count += (value >> bit_index) & 1;
+    return count;
+  endfunction
+
+  initial begin
+    int index;
+    index = 0;
+    for (int weight = 3; weight <= CodeCheckBits; weight += 2) begin
+      for (int value = 0; value < (1 << CodeCheckBits); value++) begin
+        if ((ones(value) == weight) && (index < CodeDataBits)) begin
+          code_column[index] = CodeCheckBits'(value);
+          index++;
+        end
+      end
+    end
+    for (int bit_index = 0; bit_index < CodeCheckBits; bit_index++) begin
+      code_column[CodeDataBits+bit_index] = CodeCheckBits'(1 << bit_index);
+    end
+  end
+
+  function automatic logic [LaneBits-1:0] code_lane(input logic [WORD_WIDTH-1:0] data,
+                                                    input logic poison);
+    logic [ CodeDataBits-1:0] payload;
+    logic [CodeCheckBits-1:0] check;
+    payload = {poison, data};
+    check   = '0;
+    for (int index = 0; index < CodeDataBits; index++) begin
+      if (payload[index]) check ^= code_column[index];
+    end
+    return {check, payload};
+  endfunction
+
+  function automatic logic [CodeCheckBits-1:0] code_syndrome(input logic [LaneBits-1:0] flip);
+    logic [CodeCheckBits-1:0] syndrome;
+    syndrome = '0;
+    for (int index = 0; index < LaneBits; index++) begin
+      if (flip[index]) syndrome ^= code_column[index];
+    end
+    return syndrome;
+  endfunction
+
   function automatic int row_of(input logic [SLC_SET_WIDTH-1:0] set,
                                 input logic [SLC_WAY_WIDTH-1:0] way, input logic beat);
     return int'({set, way, beat});
@@ -402,6 +459,12 @@ module tb_slc_data;
       last_progress = cycle;
     end
 
+    if (sweep_active && da_cfg_event.valid) sweep_events.push_back(da_cfg_event);
+    if (sweep_active && da_dout_valid && dout_da_ready && !da_dout.beat) begin
+      sweep_word0  = da_dout.data[WORD_WIDTH-1:0];
+      sweep_poison = da_dout.poison;
+    end
+
     if (da_cfg_event.valid && !ignore_events) begin
       int found;
       found = -1;
@@ -439,14 +502,18 @@ module tb_slc_data;
   // ---------------------------------------------------------------------------
 
   // Masks of the last directed write, for locating the injected lane
-  logic        [BE_WIDTH-1:0] first_beat_cover;
-  logic        [BE_WIDTH-1:0] second_beat_cover;
-  bit                         inject_seen;
-  bit                         clean_write;
-  bit                         poison_word0;
-  bit                         ignore_events;
-  int                         read_force_line;
-  int unsigned                poison_flip;
+  logic           [  BE_WIDTH-1:0] first_beat_cover;
+  logic           [  BE_WIDTH-1:0] second_beat_cover;
+  bit                              inject_seen;
+  bit                              clean_write;
+  bit                              poison_word0;
+  bit                              ignore_events;
+  int                              read_force_line;
+  int unsigned                     poison_flip;
+  bit                              sweep_active;
+  lhn_ras_event_t                  sweep_events      [$];
+  logic           [WORD_WIDTH-1:0] sweep_word0;
+  logic                            sweep_poison;
 
   initial begin
     inject_seen     = 1'b0;
@@ -454,6 +521,7 @@ module tb_slc_data;
     poison_word0    = 1'b0;
     ignore_events   = 1'b0;
     read_force_line = -1;
+    sweep_active    = 1'b0;
     if (!$value$plusargs("poison_flip=%d", poison_flip)) poison_flip = 0;
   end
 
@@ -639,6 +707,137 @@ module tb_slc_data;
     start_write(line, id, mode);
     step(1'b0, 1'b0, -1);
     while (write_id >= 0 || trk_da_wr_valid) step(1'b0, 1'b0, -1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Codeword sweep
+  // ---------------------------------------------------------------------------
+
+  // Line 0 sits in bank 0. Its first word is read once with the given bits of
+  // the stored lane flipped, and the array is then restored.
+  task automatic read_flipped(input logic [LaneBits-1:0] flip, input bit uncorrectable);
+    int                                row;
+    int                                macro_row;
+    logic        [BEAT_CODE_WIDTH-1:0] stored;
+    logic                              saved_poison;
+    logic                              saved_known;
+    int unsigned                       reads_before;
+    row = row_of(line_set[0], line_way[0], 1'b0);
+    macro_row = int'({line_set[0][SLC_SET_WIDTH-1:BANK_WIDTH], line_way[0], 1'b0});
+    stored = u_dut.g_bank[0].u_ram.g_flop.memory_q[macro_row];
+    saved_poison = model_poison[row][0];
+    saved_known = model_known[row][0];
+    u_dut.g_bank[0].u_ram.g_flop.memory_q[macro_row] = stored ^ BEAT_CODE_WIDTH'(flip);
+    if (uncorrectable) begin
+      model_poison[row][0] = 1'b1;
+      model_known[row][0]  = 1'b0;
+    end
+    sweep_events.delete();
+    sweep_word0     = 'x;
+    sweep_poison    = 1'bx;
+    read_force_line = 0;
+    reads_before    = reads_issued;
+    while (reads_issued == reads_before) step(1'b1, 1'b0, -1);
+    read_force_line = -1;
+    drain();
+    model_poison[row][0] = saved_poison;
+    model_known[row][0] = saved_known;
+    u_dut.g_bank[0].u_ram.g_flop.memory_q[macro_row] = stored;
+  endtask
+
+  task automatic expect_sweep_event(input lhn_err_class_e err_class,
+                                    input logic [CodeCheckBits-1:0] syndrome, input string what);
+    if (sweep_events.size() != 1) begin
+      fail($sformatf("%s: %0d events, expected one", what, sweep_events.size()));
+    end else if ((sweep_events[0].err_class != err_class) ||
+                 (sweep_events[0].syndrome != syndrome)) begin
+      fail($sformatf(
+           "%s: event class %0d syndrome %h, expected class %0d syndrome %h",
+           what,
+           sweep_events[0].err_class,
+           sweep_events[0].syndrome,
+           err_class,
+           syndrome
+           ));
+    end
+  endtask
+
+  // Every single-bit error of the first word, and every bit paired with another
+  task automatic codeword_sweep(input bit poisoned);
+    int                     row;
+    logic  [WORD_WIDTH-1:0] word0;
+    string                  kind;
+    kind         = poisoned ? "poisoned word" : "clean word";
+    clean_write  = 1'b1;
+    poison_word0 = poisoned;
+    write_line_now(0, 0);
+    drain();
+    clean_write  = 1'b0;
+    poison_word0 = 1'b0;
+
+    // Stored lanes against the reference code
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      logic [BEAT_CODE_WIDTH-1:0] stored;
+      row = row_of(line_set[0], line_way[0], 1'(beat));
+      stored = u_dut.g_bank[0].u_ram.g_flop.memory_q[int'({
+        line_set[0][SLC_SET_WIDTH-1:BANK_WIDTH], line_way[0], 1'(beat)
+      })];
+      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+        logic [LaneBits-1:0] expected;
+        expected = code_lane(model_data[row][word*WORD_WIDTH+:WORD_WIDTH], model_poison[row][word]);
+        if (stored[word*WORD_CODE_WIDTH+:LaneBits] !== expected) begin
+          fail($sformatf(
+               "%s: beat %0d word %0d stored %h, reference %h",
+               kind,
+               beat,
+               word,
+               stored[word*WORD_CODE_WIDTH+:LaneBits],
+               expected
+               ));
+        end
+      end
+    end
+    row   = row_of(line_set[0], line_way[0], 1'b0);
+    word0 = model_data[row][WORD_WIDTH-1:0];
+    if (model_poison[row][0] != poisoned) fail($sformatf("%s: model poison wrong", kind));
+
+    ignore_events = 1'b1;
+    sweep_active  = 1'b1;
+    ready_pct     = 100;
+    read_pct      = 100;
+
+    for (int position = 0; position < LaneBits; position++) begin
+      string what;
+      what = $sformatf("%s, bit %0d flipped", kind, position);
+      read_flipped(LaneBits'(1) << position, 1'b0);
+      expect_sweep_event(ERR_DATA_CORR, code_syndrome(LaneBits'(1) << position), what);
+      if ((sweep_word0 !== word0) || (sweep_poison !== poisoned)) begin
+        fail($sformatf(
+             "%s: word %h poison %b, expected %h poison %b",
+             what,
+             sweep_word0,
+             sweep_poison,
+             word0,
+             poisoned
+             ));
+      end
+    end
+
+    for (int position = 0; position < LaneBits; position++) begin
+      int                   other;
+      logic  [LaneBits-1:0] flip;
+      string                what;
+      other = (position + 1 + int'(below(LaneBits - 1))) % LaneBits;
+      flip  = (LaneBits'(1) << position) | (LaneBits'(1) << other);
+      what  = $sformatf("%s, bits %0d and %0d flipped", kind, position, other);
+      read_flipped(flip, 1'b1);
+      expect_sweep_event(ERR_DATA_UNCORR, code_syndrome(flip), what);
+      if (sweep_poison !== 1'b1) fail($sformatf("%s: beat not poisoned", what));
+    end
+
+    sweep_active  = 1'b0;
+    ignore_events = 1'b0;
+    $display("tb_slc_data: %s, %0d single and %0d double errors read", kind, LaneBits, LaneBits);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -836,6 +1035,9 @@ module tb_slc_data;
       drain();
       ignore_events = 1'b0;
     end
+
+    codeword_sweep(1'b0);
+    codeword_sweep(1'b1);
 
     $display("tb_slc_data: %0d reads, %0d line writes, %0d masked, %0d poisoned beats, %0d events",
              reads_done, writes_done, merges, poisoned_beats, events_seen);
