@@ -338,7 +338,7 @@ The APB4 slave and the interrupt are given in the following table.
    * - ``hn_apb_pready``
      - out
      - ``logic``
-     - Ready, high in every access phase
+     - Ready (section 12.1)
    * - ``hn_apb_prdata``
      - out
      - ``logic [31:0]``
@@ -1625,11 +1625,12 @@ read as zero and ignore writes.
 APB access
 ----------
 
-The APB port has no wait states. ``hn_apb_pready`` is high in every access
-phase, so each transfer takes one setup cycle and one access cycle. Read data
-and ``hn_apb_pslverr`` are valid in the access phase. No register has a side
-effect on read. ``apb_hn_pstrb`` and ``apb_hn_pprot`` are ignored, and each
-write writes all 32 bits of the register.
+An access whose setup phase is sampled while the block is out of reset has no
+wait states. ``hn_apb_pready`` is then high in its access phase, so the
+transfer takes one setup cycle and one access cycle. Read data and
+``hn_apb_pslverr`` are valid in the cycle in which ``hn_apb_pready`` is high.
+No register has a side effect on read. ``apb_hn_pstrb`` and ``apb_hn_pprot``
+are ignored, and each write writes all 32 bits of the register.
 
 The cases that answer with ``hn_apb_pslverr`` high are listed in the following
 table. An access that is answered with an error changes no register, and a
@@ -1655,10 +1656,14 @@ read that is answered with an error returns zero.
 Writes to read-only registers and fields are ignored and answered without an
 error.
 
-The APB port accepts an access in the first cycle after reset. Reset ends at
-the first rising edge of ``clk`` at which ``rst_n`` is sampled high. A setup
-phase may be driven in the cycle that follows that edge, and its access phase
-completes with ``hn_apb_pready`` high one cycle later. The write takes effect
+The registers leave reset two cycles after ``rst_n`` is sampled high, because
+``rst_n`` passes through the internal reset synchronizer, and
+``hn_apb_pready`` is low until then. An access phase that follows a setup
+phase sampled in reset is held with ``hn_apb_pready`` low until the first
+clock edge after the registers have left reset, and completes one cycle later
+with correct read data. Reset ends at the first rising edge of ``clk`` at
+which ``rst_n`` is sampled high. A setup phase driven in the cycle that
+follows that edge therefore takes exactly one wait state. A write takes effect
 at the edge that ends the access phase, while the slices may still be
 initializing.
 
@@ -2130,23 +2135,28 @@ cached lines and the memory masters forget their outstanding AXI
 transactions. A reset of the block alone, while requesters keep lines, is
 not supported. Data in memory is kept, and dirty data in the SLC is lost.
 
-While ``rst_n`` is low, all valid outputs, all credit outputs, AWREADY,
-WREADY, ARREADY, BREADY and RREADY of all AXI ports, and ``hn_irq`` are
-low. ``hn_apb_pready`` is high.
+No port accepts or completes a transfer while the logic behind it is in
+reset. ``rst_n`` resets the whole block asynchronously, and the block leaves
+reset two cycles after ``rst_n`` is sampled high. From the cycle in which
+``rst_n`` falls until the block has left reset, all valid outputs, all credit
+outputs, AWREADY, WREADY, ARREADY, BREADY and RREADY of all AXI ports,
+``hn_apb_pready`` and ``hn_irq`` are low. A transfer in progress when
+``rst_n`` falls is abandoned, and the master must start it again after
+reset.
 
 After reset each slice writes all SF, SLC tag and pseudo-LRU sets invalid,
 the four banks in parallel, which takes 512 cycles. The SLC data array is
 not cleared. Until all slices have finished, no credit is returned, the I/O
 port keeps AWREADY, WREADY and ARREADY low, and the memory masters issue
-nothing. INIT_STATUS shows the progress and reads 0xF no later than 600
-cycles after reset ends. The first credit pulse of each link comes within 20
-cycles after INIT_STATUS has become 0xF, and the initial credits follow as
-in section 4.1.
+nothing and keep BREADY and RREADY low. INIT_STATUS shows the progress and
+reads 0xF no later than 600 cycles after reset ends. The first credit pulse
+of each link comes within 20 cycles after INIT_STATUS has become 0xF, and
+the initial credits follow as in section 4.1.
 
-The APB port accepts an access in the first cycle after reset, as given in
-section 12.1. An injection armed during initialization applies to the first
-write after it, and a maintenance start is refused until initialization has
-finished.
+The APB port takes an access in the first cycle after reset, with the wait
+state given in section 12.1. An injection armed during initialization
+applies to the first write after it, and a maintenance start is refused
+until initialization has finished.
 
 ===================
 Performance targets

@@ -23,6 +23,7 @@ class lhn_apb_driver;
   longint            accesses;
   longint            irq_rises;
   bit                irq_q;
+  int                wait_states;
 
   function new(virtual lhn_apb_if link);
     vif = link;
@@ -34,6 +35,7 @@ class lhn_apb_driver;
     cur          = null;
     access_phase = 1'b0;
     irq_q        = 1'b0;
+    wait_states  = 0;
   endfunction
 
   function lhn_apb_access post(bit write, bit [APB_ADDR_WIDTH-1:0] addr, bit [APB_DATA_WIDTH-1:0] wdata);
@@ -85,8 +87,11 @@ class lhn_apb_driver;
     if (vif.rst_n !== 1'b1) return;
     if (cur != null && access_phase) begin
       if (vif.pready !== 1'b1) begin
-        lhn_log::error($sformatf("APB access to %03h waits in its access phase", cur.addr));
+        wait_states++;
+        if (wait_states > 1) lhn_log::error($sformatf("APB access to %03h waits more than one cycle", cur.addr));
+        return;
       end
+      wait_states    = 0;
       cur.rdata      = vif.prdata;
       cur.slverr     = vif.pslverr === 1'b1;
       cur.done       = 1'b1;

@@ -26,9 +26,10 @@ interface lhn_apb_if (
   logic                        pslverr;
   logic                        irq;
 
-  // No wait states, and ready high through reset
-  pready_a : assert property (@(posedge clk) psel && penable |-> pready);
-  reset_ready_a : assert property (@(posedge clk) !rst_n |-> pready && !irq);
+  // Ready low through reset, and at most one wait state, taken by an access
+  // whose setup phase met the end of reset
+  pready_a : assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready);
+  reset_ready_a : assert property (@(posedge clk) !rst_n |-> !pready && !irq);
 
 endinterface
 

@@ -84,6 +84,8 @@ module lhn_cfg_ras
   logic                                                                    rdata_en;
   logic           [                APB_DATA_WIDTH-1:0]                     rdata_q;
   logic                                                                    slverr_q;
+  logic                                                                    pready_q;
+  logic                                                                    apb_done;
   logic                                                                    write_en;
   logic                                                                    unused_apb;
 
@@ -149,7 +151,9 @@ module lhn_cfg_ras
   // ---------------------------------------------------------------------------
 
   // Decode and read data are taken in the setup phase and held in flops for
-  // the access phase, so the outputs leave the block from flops
+  // the access phase, so the outputs leave the block from flops. A setup
+  // phase that fell while the block was still in reset is decoded in its
+  // access phase instead, which then takes one wait state.
   assign apb_setup  = apb_hn_psel && !apb_hn_penable;
   assign apb_access = apb_hn_psel && apb_hn_penable;
   assign apb_write  = apb_hn_pwrite;
@@ -267,7 +271,8 @@ module lhn_cfg_ras
     endcase
   end
 
-  assign rdata_en = apb_setup;
+  assign rdata_en = apb_setup || (apb_access && !pready_q);
+  assign apb_done = apb_access && pready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,15 +284,24 @@ module lhn_cfg_ras
     end
   end
 
-  assign hn_apb_pready    = 1'b1;
-  assign hn_apb_prdata    = rdata_q;
-  assign hn_apb_pslverr   = slverr_q;
+  // PREADY is low in reset, so no transfer completes before the block can take it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q <= 1'b0;
+    end else if (rdata_en || apb_done) begin
+      pready_q <= rdata_en;
+    end
+  end
+
+  assign hn_apb_pready  = pready_q;
+  assign hn_apb_prdata  = rdata_q;
+  assign hn_apb_pslverr = slverr_q;
 
   // ---------------------------------------------------------------------------
   // Write strobes
   // ---------------------------------------------------------------------------
 
-  assign write_en         = apb_access && apb_write && !slverr_q;
+  assign write_en         = apb_done && apb_write && !slverr_q;
 
   assign write_ctrl       = write_en && (apb_addr == REG_CTRL);
   assign write_err_status = write_en && (apb_addr == REG_ERR_STATUS);

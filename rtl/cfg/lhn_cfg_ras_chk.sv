@@ -34,9 +34,21 @@ module lhn_cfg_ras_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_pready :
-  assert property (apb_hn_psel && apb_hn_penable |-> hn_apb_pready)
-  else $error("APB access phase without PREADY");
+  default disable iff (!rst_n);
+
+  // At most one wait state, taken only by a setup phase that fell in reset
+  a_pready :
+  assert property (apb_hn_psel && apb_hn_penable && !hn_apb_pready |=> hn_apb_pready)
+  else $error("APB access phase held for more than one wait state");
+
+  // The sampled reset keeps out a setup phase that met the last edge of reset
+  a_pready_after_setup :
+  assert property (rst_n && apb_hn_psel && !apb_hn_penable |=> hn_apb_pready)
+  else $error("APB setup phase not answered with PREADY");
+
+  a_pready_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !hn_apb_pready)
+  else $error("PREADY high in reset");
 
   a_apb_phases :
   assert property (apb_hn_psel && !apb_hn_penable |=> apb_hn_psel && apb_hn_penable)

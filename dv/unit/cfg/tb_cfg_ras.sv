@@ -86,6 +86,7 @@ module tb_cfg_ras;
   int                    seed;
   int                    errors;
   int                    accesses;
+  int                    wait_states;
 
   logic                  model_irq_en;
   logic           [10:0] model_status;
@@ -247,8 +248,9 @@ module tb_cfg_ras;
     @(negedge clk);
     penable = 1'b1;
     @(posedge clk);
-    if (!pready) begin
-      fail("PREADY low in an access phase");
+    while (!pready) begin
+      wait_states++;
+      @(posedge clk);
     end
     read_data = prdata;
     error     = pslverr;
@@ -532,6 +534,45 @@ module tb_cfg_ras;
     @(negedge clk);
   endtask
 
+  // The setup phase falls in the last cycle of reset, as it does behind the
+  // reset synchronizer of the top level. The access phase takes one wait state.
+  task automatic run_setup_in_reset(input logic [11:0] addr);
+    int waited;
+    rst_n = 1'b0;
+    model_reset();
+    repeat (2) @(negedge clk);
+    if (pready !== 1'b0) begin
+      fail("PREADY high in reset");
+    end
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = addr;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    waited  = 0;
+    @(posedge clk);
+    while (!pready) begin
+      waited++;
+      if (waited > 1) begin
+        fail("access phase after a setup in reset waits more than one cycle");
+        break;
+      end
+      @(posedge clk);
+    end
+    if (waited != 1) begin
+      fail($sformatf("access phase after a setup in reset took %0d wait states", waited));
+    end
+    if (pslverr || !read_matches(addr, prdata)) begin
+      fail($sformatf("access after a setup in reset read %08h, pslverr %0b", prdata, pslverr));
+    end
+    accesses++;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic check_irq();
     logic expected;
     repeat (2) @(posedge clk);
@@ -729,6 +770,7 @@ module tb_cfg_ras;
     rst_n            = 1'b0;
     errors           = 0;
     accesses         = 0;
+    wait_states      = 0;
     slice_init       = '0;
     slice_running    = '0;
     maint_level_mode = 1'b0;
@@ -762,6 +804,14 @@ module tb_cfg_ras;
     @(negedge clk);
     reset_block();
     check_read(AddrMaintStatus);
+    if (wait_states != 0) begin
+      fail($sformatf("%0d wait states outside reset", wait_states));
+    end
+
+    // A setup phase while the block is still in reset
+    run_setup_in_reset(AddrId);
+    run_setup_in_reset(AddrIrqEnable);
+    check_all_registers();
 
     $display("%0d APB accesses", accesses);
     if (errors != 0) begin
