@@ -7,8 +7,10 @@ module lhn_cfg_event_merge
   import lhn_pkg::*;
 #(
     parameter  int EVENT_COUNT_WIDTH = 2,
-    localparam int ClassIncrWidth    = 8,
-    localparam int PortIncrWidth     = 5
+    localparam int SliceRecords      = NUM_SLICES * SLICE_EVT_SOURCES,
+    localparam int PortEventsMax     = (1 << EVENT_COUNT_WIDTH) - 1,
+    localparam int ClassIncrWidth    = $clog2(SliceRecords + NUM_PORTS * PortEventsMax + 1),
+    localparam int PortIncrWidth     = $clog2(SliceRecords + PortEventsMax + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,8 +26,6 @@ module lhn_cfg_event_merge
     output lhn_ras_event_t [NUM_ERR_CLASSES-1:0]                     class_first,
     output logic           [      NUM_PORTS-1:0][ PortIncrWidth-1:0] port_incr
 );
-
-  localparam int SliceRecords = NUM_SLICES * SLICE_EVT_SOURCES;
 
   logic           [SliceRecords-1:0]                        slice_valid_q;
   lhn_ras_event_t [SliceRecords-1:0]                        slice_event_q;

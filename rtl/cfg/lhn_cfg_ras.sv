@@ -44,8 +44,10 @@ module lhn_cfg_ras
   localparam int StatusBits = NUM_ERR_CLASSES + 1;
   localparam int MaintDoneBit = NUM_ERR_CLASSES;
   localparam int CounterWidth = 32;
-  localparam int ClassIncrWidth = 8;
-  localparam int PortIncrWidth = 5;
+  localparam int SliceRecords = NUM_SLICES * SLICE_EVT_SOURCES;
+  localparam int PortEventsMax = (1 << EVENT_COUNT_WIDTH) - 1;
+  localparam int ClassIncrWidth = $clog2(SliceRecords + NUM_PORTS * PortEventsMax + 1);
+  localparam int PortIncrWidth = $clog2(SliceRecords + PortEventsMax + 1);
 
   localparam logic [StatusBits-1:0] IrqEnableReset = StatusBits'((1 << ERR_SF_UNCORR)
                                                                | (1 << ERR_TAG_UNCORR));

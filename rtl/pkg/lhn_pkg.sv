@@ -597,17 +597,37 @@ package lhn_pkg;
     lhn_opcode_e               opcode;
   } lhn_ras_event_t;
 
-  // Event sources inside one slice, one record each per cycle
-  typedef enum logic [2:0] {
-    SLICE_EVT_SF    = 3'd0,
-    SLICE_EVT_TAG   = 3'd1,
-    SLICE_EVT_DATA  = 3'd2,
-    SLICE_EVT_MEM   = 3'd3,
-    SLICE_EVT_PROTO = 3'd4,
-    SLICE_EVT_SNOOP = 3'd5
+  // Event sources inside one slice, one record each per cycle. The tracker's
+  // protocol sources are consecutive, from SLICE_EVT_PROTO on.
+  typedef enum logic [3:0] {
+    SLICE_EVT_SF           = 4'd0,
+    SLICE_EVT_TAG          = 4'd1,
+    SLICE_EVT_DATA         = 4'd2,
+    SLICE_EVT_MEM          = 4'd3,
+    SLICE_EVT_PROTO        = 4'd4,
+    SLICE_EVT_PROTO_SNOOP  = 4'd5,
+    SLICE_EVT_PROTO_ACK    = 4'd6,
+    SLICE_EVT_PROTO_RESEND = 4'd7,
+    SLICE_EVT_SNOOP        = 4'd8
   } lhn_slice_evt_src_e;
 
-  localparam int unsigned SLICE_EVT_SOURCES = 6;
+  localparam int unsigned SLICE_EVT_SOURCES = 9;
+  localparam int unsigned TRK_EVT_SOURCES = 4;
+
+  // Protocol error causes, carried in the syndrome field
+  localparam logic [7:0] CAUSE_BAD_OPCODE      = 8'h01;
+  localparam logic [7:0] CAUSE_READ_ONCE_PORT  = 8'h02;
+  localparam logic [7:0] CAUSE_BAD_ATOMIC_OP   = 8'h03;
+  localparam logic [7:0] CAUSE_ATOMIC_ALIGN    = 8'h04;
+  localparam logic [7:0] CAUSE_TXN_ID_REUSE    = 8'h05;
+  localparam logic [7:0] CAUSE_RESEND_NO_RETRY = 8'h06;
+  localparam logic [7:0] CAUSE_DAT_UNEXPECTED  = 8'h07;
+  localparam logic [7:0] CAUSE_ACK_UNEXPECTED  = 8'h08;
+  localparam logic [7:0] CAUSE_READ_FROM_OWNER = 8'h09;
+  localparam logic [7:0] CAUSE_FWD_NO_DATA     = 8'h0A;
+  localparam logic [7:0] CAUSE_SNP_RESP_UNEXP  = 8'h0B;
+  localparam logic [7:0] CAUSE_IO_BAD_BURST    = 8'h0C;
+  localparam logic [7:0] CAUSE_BAD_STATE       = 8'h0D;
 
   // ---------------------------------------------------------------------------
   // Configuration to slices

@@ -88,6 +88,7 @@ module lhn_slice
   logic                       snp_trk_done_valid;
   logic [ENTRY_WIDTH-1:0]     snp_trk_done_entry;
   lhn_snp_result_t            snp_trk_done_result;
+  logic [PORT_ID_WIDTH-1:0]   snp_trk_done_port;
 
   logic                       pipe_mem_rd_valid;
   lhn_mem_rd_req_t            pipe_mem_rd;
@@ -206,6 +207,7 @@ module lhn_slice
     .snp_trk_done_valid    (snp_trk_done_valid),
     .snp_trk_done_entry    (snp_trk_done_entry),
     .snp_trk_done_result   (snp_trk_done_result),
+    .snp_trk_done_port     (snp_trk_done_port),
     .trk_da_wr_valid       (trk_da_wr_valid),
     .trk_da_wr             (trk_da_wr),
     .da_trk_wr_ready       (da_trk_wr_ready),
@@ -228,7 +230,7 @@ module lhn_slice
     .mem_trk_rd_done_entry (mem_trk_rd_done_entry),
     .mem_trk_rd_done_err   (mem_trk_rd_done_err),
     .mem_trk_wbb_freed     (mem_trk_wbb_freed),
-    .trk_cfg_event         (slc_cfg_event[SLICE_EVT_PROTO])
+    .trk_cfg_event         (slc_cfg_event[SLICE_EVT_PROTO+:TRK_EVT_SOURCES])
   );
 
   // ---------------------------------------------------------------------------
@@ -291,6 +293,7 @@ module lhn_slice
     .snp_trk_done_valid  (snp_trk_done_valid),
     .snp_trk_done_entry  (snp_trk_done_entry),
     .snp_trk_done_result (snp_trk_done_result),
+    .snp_trk_done_port   (snp_trk_done_port),
     .snp_cfg_event       (slc_cfg_event[SLICE_EVT_SNOOP])
   );
 

@@ -29,6 +29,7 @@ module lhn_snoop
     output logic                              snp_trk_done_valid,
     output logic            [ENTRY_WIDTH-1:0] snp_trk_done_entry,
     output lhn_snp_result_t                   snp_trk_done_result,
+    output logic          [PORT_ID_WIDTH-1:0] snp_trk_done_port,
 
     // Responses that match no outstanding snoop
     output lhn_ras_event_t snp_cfg_event
@@ -396,6 +397,8 @@ module lhn_snoop
   logic            [ENTRY_WIDTH-1:0] done_entry_q;
   lhn_snp_result_t                   done_result_q;
   lhn_snp_result_t                   done_result_d;
+  logic            [PORT_ID_WIDTH-1:0] done_port_d;
+  logic            [PORT_ID_WIDTH-1:0] done_port_q;
 
   assign done_result_d.any_data     = any_data_q[done_grant_index];
   assign done_result_d.forwarded    = forwarded_q[done_grant_index];
@@ -403,6 +406,16 @@ module lhn_snoop
   assign done_result_d.protocol_err = protocol_err_q[done_grant_index];
   assign done_result_d.owner_state  = owner_state_q[done_grant_index];
   assign done_result_d.holders_left = holders_q[done_grant_index];
+
+  // Port of the forward or ONCE target, the one primary target of those snoops
+  always_comb begin
+    done_port_d = '0;
+    for (int port = NUM_REQ_PORTS - 1; port >= 0; port--) begin
+      if (primary_q[done_grant_index][port]) begin
+        done_port_d = PORT_ID_WIDTH'(port);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -416,12 +429,14 @@ module lhn_snoop
     if (done_grant_valid) begin
       done_entry_q  <= done_grant_index;
       done_result_q <= done_result_d;
+      done_port_q   <= done_port_d;
     end
   end
 
   assign snp_trk_done_valid  = done_valid_q;
   assign snp_trk_done_entry  = done_entry_q;
   assign snp_trk_done_result = done_result_q;
+  assign snp_trk_done_port   = done_port_q;
 
   // ---------------------------------------------------------------------------
   // Stray responses
@@ -431,12 +446,11 @@ module lhn_snoop
   lhn_ras_event_t event_d;
   lhn_ras_event_t event_q;
 
-  // The home transaction ID goes in the syndrome field, because the line is not known here
   assign rsp_stray = fab_snp_rsp_valid && (fab_snp_rsp.rsp.opcode == RSPI_SNP_RESP) && !(|rsp_hit);
 
   assign event_d.valid = 1'b1;
   assign event_d.err_class = ERR_PROTOCOL;
-  assign event_d.syndrome = fab_snp_rsp.rsp.htid;
+  assign event_d.syndrome = CAUSE_SNP_RESP_UNEXP;
   assign event_d.addr = '0;
   assign event_d.slice = strap_slice_id;
   assign event_d.set = '0;

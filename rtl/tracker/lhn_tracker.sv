@@ -58,6 +58,7 @@ module lhn_tracker
     input logic                              snp_trk_done_valid,
     input logic            [ENTRY_WIDTH-1:0] snp_trk_done_entry,
     input lhn_snp_result_t                   snp_trk_done_result,
+    input logic          [PORT_ID_WIDTH-1:0] snp_trk_done_port,
 
     // Data array writes and fills
     output logic                          trk_da_wr_valid,
@@ -86,10 +87,10 @@ module lhn_tracker
     input  logic                          mem_trk_wbb_freed,
 
     // Protocol errors
-    output lhn_ras_event_t trk_cfg_event
+    output lhn_ras_event_t [TRK_EVT_SOURCES-1:0] trk_cfg_event
 );
 
-  localparam int unsigned EventSources = 4;
+  localparam int unsigned EventSources = TRK_EVT_SOURCES;
   localparam int unsigned EventResult = 0;
   localparam int unsigned EventSnoop = 1;
   localparam int unsigned EventAck = 2;
@@ -171,6 +172,7 @@ module lhn_tracker
   lhn_trk_req_t                                             snoop_req;
   lhn_trk_req_t                                             ack_req;
   logic                                                     unused_event_fields;
+  logic              [                7:0]                  result_cause;
 
   // ---------------------------------------------------------------------------
   // Entries
@@ -445,11 +447,12 @@ module lhn_tracker
 
   function automatic lhn_ras_event_t protocol_event(
       input logic [SLICE_ID_WIDTH-1:0] slice, input logic [LINE_ADDR_WIDTH-1:0] line,
-      input logic [PORT_ID_WIDTH-1:0] port, input lhn_opcode_e opcode);
+      input logic [PORT_ID_WIDTH-1:0] port, input lhn_opcode_e opcode, input logic [7:0] cause);
     lhn_ras_event_t record;
     record           = '0;
     record.valid     = 1'b1;
     record.err_class = ERR_PROTOCOL;
+    record.syndrome  = cause;
     record.addr      = {line, LINE_OFFSET_WIDTH'(0)};
     record.slice     = slice;
     record.set       = sf_set_of(line);
@@ -480,23 +483,28 @@ module lhn_tracker
   assign ack_unexpected = fab_trk_ack_valid && !entry_view[ack_entry].ack_wait;
 
   assign event_valid[EventResult] = pipe_trk_result_valid && pipe_trk_result.protocol_err;
+  // Rows R10 read from the owner, rows U4 and E7 are in a state that forbids the request
+  assign result_cause = ((result_req.opcode == OP_RD_SHARED) || (result_req.opcode == OP_RD_UNIQUE)) ?
+                        CAUSE_READ_FROM_OWNER : CAUSE_BAD_STATE;
   assign event_record[EventResult] = protocol_event(
-      strap_slice_id, result_req.line_addr, result_req.src_port, result_req.opcode
+      strap_slice_id, result_req.line_addr, result_req.src_port, result_req.opcode, result_cause
   );
   assign event_valid[EventSnoop] = |snoop_error;
+  // Counted on the snooped port, which answered without data
   assign event_record[EventSnoop] = protocol_event(
-      strap_slice_id, snoop_req.line_addr, snoop_req.src_port, snoop_req.opcode
+      strap_slice_id, snoop_req.line_addr, snp_trk_done_port, snoop_req.opcode, CAUSE_FWD_NO_DATA
   );
   assign event_valid[EventAck] = ack_unexpected;
   assign event_record[EventAck] = protocol_event(
-      strap_slice_id, ack_req.line_addr, fab_trk_ack.src_port, ack_req.opcode
+      strap_slice_id, ack_req.line_addr, fab_trk_ack.src_port, ack_req.opcode, CAUSE_ACK_UNEXPECTED
   );
   assign event_valid[EventResend] = resend_error;
   assign event_record[EventResend] = protocol_event(
       strap_slice_id,
       resend_error_req.req.addr[PA_WIDTH-1:LINE_OFFSET_WIDTH],
       resend_error_req.src_port,
-      resend_error_req.req.opcode
+      resend_error_req.req.opcode,
+      CAUSE_RESEND_NO_RETRY
   );
 
   lhn_trk_event #(

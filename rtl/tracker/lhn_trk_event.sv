@@ -6,63 +6,46 @@
 module lhn_trk_event
   import lhn_pkg::*;
 #(
-    parameter int unsigned SOURCES = 4
+    parameter int unsigned SOURCES = TRK_EVT_SOURCES
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic           [SOURCES-1:0] source_valid,
     input  lhn_ras_event_t [SOURCES-1:0] source_event,
-    output lhn_ras_event_t               trk_cfg_event
+    output lhn_ras_event_t [SOURCES-1:0] trk_cfg_event
 );
 
-  logic           [SOURCES-1:0] pending_q;
-  lhn_ras_event_t [SOURCES-1:0] held_q;
-  logic           [SOURCES-1:0] pending_d;
-  logic           [SOURCES-1:0] load;
-  logic           [SOURCES-1:0] send;
-  logic                         send_any;
-  lhn_ras_event_t               out_d;
-  lhn_ras_event_t               out_q;
+  logic           [SOURCES-1:0] valid_q;
+  lhn_ras_event_t [SOURCES-1:0] record_q;
 
   // ---------------------------------------------------------------------------
-  // One held record per source
+  // One register per source
   // ---------------------------------------------------------------------------
 
-  // A record arriving while its source still holds one is dropped, so bursts of one kind are undercounted
-  always_comb begin
-    send     = '0;
-    send_any = 1'b0;
-    out_d    = '0;
-    for (int source = 0; source < SOURCES; source++) begin
-      if (pending_q[source] && !send_any) begin
-        send[source] = 1'b1;
-        send_any     = 1'b1;
-        out_d        = held_q[source];
-      end
-    end
-    out_d.valid = send_any;
-    load        = source_valid & (~pending_q | send);
-    pending_d   = (pending_q & ~send) | load;
-  end
-
+  // Each source has its own lane to the RAS block, which counts every lane in
+  // every cycle, so no record waits and none is lost. Only the valid bits need
+  // a reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q <= '0;
-      out_q     <= '0;
+      valid_q <= '0;
     end else begin
-      pending_q <= pending_d;
-      out_q     <= out_d;
+      valid_q <= source_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int source = 0; source < SOURCES; source++) begin
-      if (load[source]) begin
-        held_q[source] <= source_event[source];
+      if (source_valid[source]) begin
+        record_q[source] <= source_event[source];
       end
     end
   end
 
-  assign trk_cfg_event = out_q;
+  always_comb begin
+    for (int source = 0; source < SOURCES; source++) begin
+      trk_cfg_event[source]       = record_q[source];
+      trk_cfg_event[source].valid = valid_q[source];
+    end
+  end
 
 endmodule

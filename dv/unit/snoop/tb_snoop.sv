@@ -78,6 +78,7 @@ module tb_snoop;
   logic                              snp_trk_done_valid;
   logic            [ENTRY_WIDTH-1:0] snp_trk_done_entry;
   lhn_snp_result_t                   snp_trk_done_result;
+  logic            [PORT_ID_WIDTH-1:0] snp_trk_done_port;
   lhn_ras_event_t                    snp_cfg_event;
 
   lhn_snoop u_dut (
@@ -96,6 +97,7 @@ module tb_snoop;
       .snp_trk_done_valid (snp_trk_done_valid),
       .snp_trk_done_entry (snp_trk_done_entry),
       .snp_trk_done_result(snp_trk_done_result),
+      .snp_trk_done_port  (snp_trk_done_port),
       .snp_cfg_event      (snp_cfg_event)
   );
 
@@ -381,6 +383,12 @@ module tb_snoop;
       fail($sformatf("entry %0d result %p, expected %p", entry, snp_trk_done_result, expected[entry]
            ));
     end
+    // A single-target snoop names its target, the port blamed for a missing forward
+    if (($countones(request[entry].targets) == 1)
+        && !request[entry].targets[snp_trk_done_port]) begin
+      fail($sformatf("entry %0d done port %0d, target %h", entry, snp_trk_done_port,
+                     request[entry].targets));
+    end
     active[entry] = 1'b0;
     completed++;
     last_progress = cycle;
@@ -443,7 +451,7 @@ module tb_snoop;
         stray.src_port         = PORT_ID_WIDTH'(port);
         fab_snp_rsp_valid <= 1'b1;
         fab_snp_rsp       <= stray;
-        stray_expect.push_back({PORT_ID_WIDTH'(port), stray.rsp.htid});
+        stray_expect.push_back({PORT_ID_WIDTH'(port), CAUSE_SNP_RESP_UNEXP});
         strays++;
         index = -1;
       end
@@ -544,7 +552,7 @@ module tb_snoop;
               (snp_cfg_event.syndrome != want.syndrome) || (snp_cfg_event.slice != Slice)) begin
             fail(
                 $sformatf(
-                "stray event %p, expected port %0d HTID %h", snp_cfg_event, want.port, want.syndrome
+                "stray event %p, expected port %0d cause %h", snp_cfg_event, want.port, want.syndrome
                 ));
           end
         end

@@ -12,6 +12,8 @@ module tb_tracker;
   localparam int HistoryCycles = 8;
   localparam int MaxTxns = 8192;
   localparam logic [1:0] SliceId = 2'd1;
+  // Port that the failed forwards of the error plan snoop
+  localparam int SnoopedPort = 11;
 
   // Plans the pipeline model hands out
   typedef enum int {
@@ -208,7 +210,8 @@ module tb_tracker;
   logic             [ 5:0] mem_rd_done_entry;
   logic                    mem_rd_done_err;
   logic                    wbb_freed;
-  lhn_ras_event_t          cfg_event;
+  lhn_ras_event_t   [TRK_EVT_SOURCES-1:0] cfg_events;
+  logic             [  PORT_ID_WIDTH-1:0] snp_port;
 
   lhn_tracker u_dut (
       .clk                  (clk),
@@ -246,6 +249,7 @@ module tb_tracker;
       .snp_trk_done_valid   (snp_valid),
       .snp_trk_done_entry   (snp_entry),
       .snp_trk_done_result  (snp_result),
+      .snp_trk_done_port    (snp_port),
       .trk_da_wr_valid      (da_wr_valid),
       .trk_da_wr            (da_wr),
       .da_trk_wr_ready      (da_wr_ready),
@@ -268,7 +272,7 @@ module tb_tracker;
       .mem_trk_rd_done_entry(mem_rd_done_entry),
       .mem_trk_rd_done_err  (mem_rd_done_err),
       .mem_trk_wbb_freed    (wbb_freed),
-      .trk_cfg_event        (cfg_event)
+      .trk_cfg_event        (cfg_events)
   );
 
   // ---------------------------------------------------------------------------
@@ -366,6 +370,7 @@ module tb_tracker;
   typedef struct {
     int          port;
     lhn_opcode_e opcode;
+    logic [7:0]  cause;
   } expected_event_t;
 
   expected_event_t expected_events[$];
@@ -725,7 +730,8 @@ module tb_tracker;
         txns[t].expect_final = 1'b1;
         txns[t].final_op     = RSPO_ERROR;
         txns[t].events_left  = 1;
-        expected_events.push_back('{port: txns[t].port, opcode: txns[t].opcode});
+        expected_events.push_back('{port: txns[t].port, opcode: txns[t].opcode,
+                                    cause: CAUSE_READ_FROM_OWNER});
       end
       PLAN_FORWARD_FAIL: begin
         // The owner answers the forward without data, so the read ends with ERROR
@@ -738,7 +744,8 @@ module tb_tracker;
         txns[t].expect_final = 1'b1;
         txns[t].final_op     = RSPO_ERROR;
         txns[t].events_left  = 2;
-        expected_events.push_back('{port: txns[t].port, opcode: txns[t].opcode});
+        expected_events.push_back('{port: SnoopedPort, opcode: txns[t].opcode,
+                                    cause: CAUSE_FWD_NO_DATA});
         schedule_snoop(t);
       end
       PLAN_ATOMIC_ERROR: begin
@@ -1661,6 +1668,7 @@ module tb_tracker;
       snp_result.protocol_err <= (txns[t].plan == PLAN_FORWARD_FAIL);
       snp_result.dirty        <= txns[t].snoop_data;
       snp_result.owner_state  <= CS_I;
+      snp_port                <= PORT_ID_WIDTH'(SnoopedPort);
       txns[t].snp_done_sent = 1'b1;
       event_done(t);
     end
@@ -1826,34 +1834,41 @@ module tb_tracker;
         binv_request = 1'b0;
         raw_ack      = 1'b0;
       end
-      if (cfg_event.valid && (expected_events.size() != 0)) begin
-        expected_event_t expected;
-        expected = expected_events.pop_front();
-        progress();
-        if ((cfg_event.err_class != ERR_PROTOCOL) || (cfg_event.slice != SliceId) ||
-            (cfg_event.port != 5'(expected.port)) || (cfg_event.opcode != expected.opcode)) begin
+      foreach (cfg_events[lane]) begin
+        lhn_ras_event_t cfg_event;
+        cfg_event = cfg_events[lane];
+        if (cfg_event.valid && (expected_events.size() != 0)) begin
+          expected_event_t expected;
+          expected = expected_events.pop_front();
+          progress();
+          if ((cfg_event.err_class != ERR_PROTOCOL) || (cfg_event.slice != SliceId) ||
+              (cfg_event.port != 5'(expected.port)) || (cfg_event.opcode != expected.opcode) ||
+              (cfg_event.syndrome != expected.cause)) begin
+            fail($sformatf(
+                 "protocol error event class %0d port %0d opcode %0d cause %h, expected port %0d opcode %0d cause %h",
+                 cfg_event.err_class,
+                 cfg_event.port,
+                 cfg_event.opcode,
+                 cfg_event.syndrome,
+                 expected.port,
+                 expected.opcode,
+                 expected.cause
+                 ));
+          end
+        end else if (cfg_event.valid) begin
+          event_count++;
           fail($sformatf(
-               "protocol error event class %0d port %0d opcode %0d, expected port %0d opcode %0d",
+               "protocol error event: class %0d slice %0d set %h way %0d port %0d opcode %0d syndrome %h address %h",
                cfg_event.err_class,
+               cfg_event.slice,
+               cfg_event.set,
+               cfg_event.way,
                cfg_event.port,
                cfg_event.opcode,
-               expected.port,
-               expected.opcode
+               cfg_event.syndrome,
+               cfg_event.addr
                ));
         end
-      end else if (cfg_event.valid) begin
-        event_count++;
-        fail($sformatf(
-             "protocol error event: class %0d slice %0d set %h way %0d port %0d opcode %0d syndrome %h address %h",
-             cfg_event.err_class,
-             cfg_event.slice,
-             cfg_event.set,
-             cfg_event.way,
-             cfg_event.port,
-             cfg_event.opcode,
-             cfg_event.syndrome,
-             cfg_event.addr
-             ));
       end
       resolve_arrivals();
       generate_traffic();
@@ -1980,6 +1995,7 @@ module tb_tracker;
     snp_valid         = 1'b0;
     snp_entry         = '0;
     snp_result        = '0;
+    snp_port          = '0;
     da_wr_ready       = 1'b1;
     da_wr_done_valid  = 1'b0;
     da_wr_done_entry  = '0;
@@ -2320,7 +2336,7 @@ module tb_tracker;
     knob_complete_percent = 0;
 
     // COMP_ACK for an entry that waits for none
-    expected_events.push_back('{port: 3, opcode: OP_RD_SHARED});
+    expected_events.push_back('{port: 3, opcode: OP_RD_SHARED, cause: CAUSE_ACK_UNEXPECTED});
     raw_ack_entry = 9;
     raw_ack_port  = 3;
     raw_ack       = 1'b1;
@@ -2349,7 +2365,7 @@ module tb_tracker;
     index = new_request(6, OP_RD_SHARED, 4);
     txns[index].bad_resend = 1'b1;
     req_q[req_q.size()-1].resend = 1'b1;
-    expected_events.push_back('{port: 6, opcode: OP_RD_SHARED});
+    expected_events.push_back('{port: 6, opcode: OP_RD_SHARED, cause: CAUSE_RESEND_NO_RETRY});
     while (!txns[index].final_done) begin
       @(posedge clk);
     end
