@@ -388,12 +388,15 @@ slot and returned in AR order per ARID.
 Errors, RAS and maintenance
 ===========================
 
-Every slice reports events from five sources (SF, tags, data, memory and
-tracker protocol checks), and every port reports its protocol errors. The
-configuration block captures the first event of each class, counts events
-per class and protocol errors per port, and drives one level interrupt from
-the status and enable registers. Injection corrupts the next code word that
-an armed slice writes to the chosen array.
+Every slice reports events from the SF, the tags, the data array, the memory
+master, the snoop engine and the tracker's four protocol checks, and every
+port reports its protocol errors. Each source has its own registered lane to
+the configuration block, which counts every lane in every cycle. The memory
+master queues its events and holds its B and W channels while the queue is
+full, so no event is lost. The configuration block captures the first event
+of each class, counts events per class and protocol errors per port, and
+drives one level interrupt from the status and enable registers. Injection
+corrupts the next code word that an armed slice writes to the chosen array.
 
 An uncorrectable SF or SLC tag error invalidates the way and is fatal,
 because the lines the way tracked are no longer coherent or their dirty data

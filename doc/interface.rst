@@ -1447,15 +1447,16 @@ the following table.
      - ERROR with that txn_id. The outstanding request continues.
      - PROTOCOL, TXN_ID_REUSE
    * - resend = 1 with no retried request of that txn_id
-     - port
+     - port or slice
      - ERROR
      - PROTOCOL, RESEND_NO_RETRY
    * - DAT in beat that no transaction of the port expects
      - port
      - Dropped
      - PROTOCOL, DAT_UNEXPECTED
-   * - COMP_ACK that no transaction of the port expects
-     - port
+   * - COMP_ACK that no transaction of the port expects, or whose tracker
+       entry waits for none
+     - port or slice
      - Dropped
      - PROTOCOL, ACK_UNEXPECTED
    * - RD_SHARED or RD_UNIQUE from the recorded owner (row R10)
@@ -1975,8 +1976,11 @@ not named are zero.
    * - POISON_WR
      - ADDR, SLICE.
    * - PROTOCOL
-     - PORT, OPCODE and ADDR of the offending request (zero for a DAT or RSP
-       message), SLICE for slice-detected errors, SYNDROME = cause code.
+     - SYNDROME = cause code, PORT of the port that sent the offending
+       request or message, OPCODE and ADDR of the request or transaction
+       concerned, and SLICE for slice-detected errors. OPCODE and ADDR are
+       zero for a DAT or RSP message dropped by a port and for
+       SNP_RESP_UNEXP, whose SLICE is the slice named by its HTID.
 
 The protocol error cause codes are given in the following table. Section 10
 describes each error and its response.

@@ -172,5 +172,6 @@
 #define LHN_PROTO_FWD_NO_DATA             0x0Au
 #define LHN_PROTO_SNP_RESP_UNEXP          0x0Bu
 #define LHN_PROTO_IO_BAD_BURST            0x0Cu
+#define LHN_PROTO_BAD_STATE               0x0Du
 
 #endif /* LHN_REGS_H */

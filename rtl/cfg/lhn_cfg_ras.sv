@@ -146,6 +146,7 @@ module lhn_cfg_ras
   logic           [               NUM_ERR_CLASSES-1:0][  CounterWidth-1:0] err_count_q;
   logic           [                     NUM_PORTS-1:0][  CounterWidth-1:0] proto_count_q;
   lhn_ras_event_t [               NUM_ERR_CLASSES-1:0]                     capture_q;
+  lhn_ras_event_t [               NUM_ERR_CLASSES-1:0]                     capture_d;
   logic           [               NUM_ERR_CLASSES-1:0]                     capture_en;
 
   // ---------------------------------------------------------------------------
@@ -502,6 +503,34 @@ module lhn_cfg_ras
     end
   end
 
+  // Each class keeps only the fields that it defines
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_ERR_CLASSES; class_index++) begin
+      capture_d[class_index] = class_first[class_index];
+      case (lhn_err_class_e'(class_index))
+        ERR_MEM_READ, ERR_PROTOCOL: begin
+          capture_d[class_index].set = '0;
+          capture_d[class_index].way = '0;
+        end
+        ERR_MEM_WRITE: begin
+          capture_d[class_index].set    = '0;
+          capture_d[class_index].way    = '0;
+          capture_d[class_index].port   = '0;
+          capture_d[class_index].opcode = lhn_opcode_e'('0);
+        end
+        ERR_POISON_WR: begin
+          capture_d[class_index].syndrome = '0;
+          capture_d[class_index].set      = '0;
+          capture_d[class_index].way      = '0;
+          capture_d[class_index].port     = '0;
+          capture_d[class_index].opcode   = lhn_opcode_e'('0);
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // Clearing the status bit also clears the captured fields
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -509,7 +538,7 @@ module lhn_cfg_ras
     end else begin
       for (int class_index = 0; class_index < NUM_ERR_CLASSES; class_index++) begin
         if (capture_en[class_index]) begin
-          capture_q[class_index] <= class_first[class_index];
+          capture_q[class_index] <= capture_d[class_index];
         end else if (status_clear[class_index]) begin
           capture_q[class_index] <= '0;
         end

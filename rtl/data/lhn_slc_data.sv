@@ -40,8 +40,10 @@ module lhn_slc_data
     input  logic     dout_da_ready,
 
     // ECC events and error injection status
-    output lhn_ras_event_t da_cfg_event,
-    output logic           da_cfg_inj_done
+    output logic           [ENTRY_WIDTH-1:0] da_trk_evt_entry,
+    input  lhn_ras_event_t                   trk_da_evt_fill,
+    output lhn_ras_event_t                   da_cfg_event,
+    output logic                             da_cfg_inj_done
 );
 
   // ---------------------------------------------------------------------------
@@ -719,12 +721,19 @@ module lhn_slc_data
   assign event_d.valid     = 1'b1;
   assign event_d.err_class = (s1_uncorr != '0) ? ERR_DATA_UNCORR : ERR_DATA_CORR;
   assign event_d.syndrome  = s1_syndrome[event_word];
-  assign event_d.addr      = '0;
+  assign event_d.addr      = trk_da_evt_fill.addr;
   assign event_d.slice     = strap_slice_id;
   assign event_d.set       = SF_SET_WIDTH'(s1_op_q.set);
   assign event_d.way       = s1_op_q.way;
-  assign event_d.port      = '0;
-  assign event_d.opcode    = lhn_opcode_e'('0);
+  assign event_d.port      = trk_da_evt_fill.port;
+  assign event_d.opcode    = trk_da_evt_fill.opcode;
+
+  // Address, port and opcode are those of the entry that caused the read
+  logic unused_fill_fields;
+  assign da_trk_evt_entry   = s1_op_q.entry;
+  assign unused_fill_fields = ^{trk_da_evt_fill.valid, trk_da_evt_fill.err_class,
+                                trk_da_evt_fill.syndrome, trk_da_evt_fill.slice,
+                                trk_da_evt_fill.set, trk_da_evt_fill.way};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -62,8 +62,10 @@ module lhn_mem_if
     input  lhn_axi_r_t  mem_slc_r,
     output logic        slc_mem_r_ready,
 
-    // Memory errors
-    output lhn_ras_event_t mem_cfg_event
+    // Memory errors, with the request fields of the entry of a failed read
+    output logic           [ENTRY_WIDTH-1:0] mem_trk_evt_entry,
+    input  lhn_ras_event_t                   trk_mem_evt_fill,
+    output lhn_ras_event_t                   mem_cfg_event
 );
 
   localparam int unsigned TableIdWidth = $clog2(WRITE_TABLE_SIZE);
@@ -160,6 +162,8 @@ module lhn_mem_if
       .mem_slc_r_valid      (mem_slc_r_valid),
       .mem_slc_r            (mem_slc_r),
       .slc_mem_r_ready      (slc_mem_r_ready),
+      .mem_trk_evt_entry    (mem_trk_evt_entry),
+      .trk_mem_evt_fill     (trk_mem_evt_fill),
       .rd_evt_valid         (evt_valid[2]),
       .rd_evt               (evt_source[2]),
       .rd_evt_ready         (evt_ready[2])

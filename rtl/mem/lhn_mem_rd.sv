@@ -48,6 +48,8 @@ module lhn_mem_rd
     output logic        slc_mem_r_ready,
 
     // Failed reads
+    output logic           [ENTRY_WIDTH-1:0] mem_trk_evt_entry,
+    input  lhn_ras_event_t                   trk_mem_evt_fill,
     output logic           rd_evt_valid,
     output lhn_ras_event_t rd_evt,
     input  logic           rd_evt_ready
@@ -421,9 +423,16 @@ module lhn_mem_rd
     evt_in.syndrome  = 8'(r_head.resp);
     evt_in.addr      = {read_line_q[r_entry], LINE_OFFSET_WIDTH'(0)};
     evt_in.slice     = strap_slice_id;
-    evt_in.set       = sf_set_of(read_line_q[r_entry]);
-    evt_in.port      = (read_dest_q[r_entry] == DEST_BUF) ? '0 : read_port_q[r_entry].tgt_port;
+    evt_in.port      = trk_mem_evt_fill.port;
+    evt_in.opcode    = trk_mem_evt_fill.opcode;
   end
+
+  // The entry is still waiting for this read, so its request is looked up now
+  logic unused_fill_fields;
+  assign mem_trk_evt_entry  = r_entry;
+  assign unused_fill_fields = ^{trk_mem_evt_fill.valid, trk_mem_evt_fill.err_class,
+                                trk_mem_evt_fill.syndrome, trk_mem_evt_fill.addr,
+                                trk_mem_evt_fill.slice, trk_mem_evt_fill.set, trk_mem_evt_fill.way};
 
   lhn_fifo #(
       .WIDTH($bits(lhn_ras_event_t)),

@@ -90,6 +90,11 @@ module lhn_slice
   lhn_snp_result_t            snp_trk_done_result;
   logic [PORT_ID_WIDTH-1:0]   snp_trk_done_port;
 
+  logic [ENTRY_WIDTH-1:0]     da_trk_evt_entry;
+  lhn_ras_event_t             trk_da_evt_fill;
+  logic [ENTRY_WIDTH-1:0]     mem_trk_evt_entry;
+  lhn_ras_event_t             trk_mem_evt_fill;
+
   logic                       pipe_mem_rd_valid;
   lhn_mem_rd_req_t            pipe_mem_rd;
   logic                       mem_pipe_wbb_avail;
@@ -230,6 +235,10 @@ module lhn_slice
     .mem_trk_rd_done_entry (mem_trk_rd_done_entry),
     .mem_trk_rd_done_err   (mem_trk_rd_done_err),
     .mem_trk_wbb_freed     (mem_trk_wbb_freed),
+    .da_trk_evt_entry      (da_trk_evt_entry),
+    .trk_da_evt_fill       (trk_da_evt_fill),
+    .mem_trk_evt_entry     (mem_trk_evt_entry),
+    .trk_mem_evt_fill      (trk_mem_evt_fill),
     .trk_cfg_event         (slc_cfg_event[SLICE_EVT_PROTO+:TRK_EVT_SOURCES])
   );
 
@@ -325,6 +334,8 @@ module lhn_slice
     .da_dout              (da_dout),
     .dout_da_ready        (dout_da_ready),
     .da_cfg_inj_done      (da_inj_done),
+    .da_trk_evt_entry     (da_trk_evt_entry),
+    .trk_da_evt_fill      (trk_da_evt_fill),
     .da_cfg_event         (slc_cfg_event[SLICE_EVT_DATA])
   );
 
@@ -376,6 +387,8 @@ module lhn_slice
     .mem_slc_r_valid          (mem_slc_r_valid),
     .mem_slc_r                (mem_slc_r),
     .slc_mem_r_ready          (slc_mem_r_ready),
+    .mem_trk_evt_entry        (mem_trk_evt_entry),
+    .trk_mem_evt_fill         (trk_mem_evt_fill),
     .mem_cfg_event            (slc_cfg_event[SLICE_EVT_MEM])
   );
 

@@ -86,6 +86,12 @@ module lhn_tracker
     input  logic                          mem_trk_rd_done_err,
     input  logic                          mem_trk_wbb_freed,
 
+    // Request fields of the entries named by data and memory error records
+    input  logic           [ENTRY_WIDTH-1:0] da_trk_evt_entry,
+    output lhn_ras_event_t                   trk_da_evt_fill,
+    input  logic           [ENTRY_WIDTH-1:0] mem_trk_evt_entry,
+    output lhn_ras_event_t                   trk_mem_evt_fill,
+
     // Protocol errors
     output lhn_ras_event_t [TRK_EVT_SOURCES-1:0] trk_cfg_event
 );
@@ -505,6 +511,30 @@ module lhn_tracker
       resend_error_req.src_port,
       resend_error_req.req.opcode,
       CAUSE_RESEND_NO_RETRY
+  );
+
+  // An error record of the data array or the memory read names the entry
+  // that caused the read, which is live until the record has been filled
+  function automatic lhn_ras_event_t request_fields(input logic [LINE_ADDR_WIDTH-1:0] line,
+                                                    input logic [PORT_ID_WIDTH-1:0] port,
+                                                    input lhn_opcode_e opcode);
+    lhn_ras_event_t record;
+    record        = '0;
+    record.addr   = {line, LINE_OFFSET_WIDTH'(0)};
+    record.port   = port;
+    record.opcode = opcode;
+    return record;
+  endfunction
+
+  assign trk_da_evt_fill = request_fields(
+      entry_view[da_trk_evt_entry].req.line_addr,
+      entry_view[da_trk_evt_entry].req.src_port,
+      entry_view[da_trk_evt_entry].req.opcode
+  );
+  assign trk_mem_evt_fill = request_fields(
+      entry_view[mem_trk_evt_entry].req.line_addr,
+      entry_view[mem_trk_evt_entry].req.src_port,
+      entry_view[mem_trk_evt_entry].req.opcode
   );
 
   lhn_trk_event #(

@@ -164,6 +164,34 @@ module tb_cfg_ras;
     return 1'b0;
   endfunction
 
+  // Fields that each class captures, from the capture field table; the others read zero
+  function automatic lhn_ras_event_t defined_fields(input lhn_ras_event_t record);
+    lhn_ras_event_t kept;
+    kept = record;
+    case (record.err_class)
+      ERR_MEM_READ, ERR_PROTOCOL: begin
+        kept.set = '0;
+        kept.way = '0;
+      end
+      ERR_MEM_WRITE: begin
+        kept.set    = '0;
+        kept.way    = '0;
+        kept.port   = '0;
+        kept.opcode = lhn_opcode_e'('0);
+      end
+      ERR_POISON_WR: begin
+        kept.syndrome = '0;
+        kept.set      = '0;
+        kept.way      = '0;
+        kept.port     = '0;
+        kept.opcode   = lhn_opcode_e'('0);
+      end
+      default: begin
+      end
+    endcase
+    return kept;
+  endfunction
+
   // Expected read value; a capture block may hold any event of its first cycle
   function automatic logic read_matches(input logic [11:0] addr, input logic [31:0] value);
     logic [31:0] expected;
@@ -213,7 +241,7 @@ module tb_cfg_ras;
           candidates = model_capture[class_index];
           foreach (candidates[index]) begin
             lhn_ras_event_t record;
-            record = candidates[index];
+            record = defined_fields(candidates[index]);
             case (addr[3:2])
               2'd0: expected = record.addr[31:0];
               2'd1: expected = {16'b0, record.addr[47:32]};

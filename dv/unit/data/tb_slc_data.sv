@@ -98,6 +98,8 @@ module tb_slc_data;
   lhn_dat_t                         da_dout;
   logic                             dout_da_ready;
   lhn_ras_event_t                   da_cfg_event;
+  logic             [ENTRY_WIDTH-1:0] da_trk_evt_entry;
+  lhn_ras_event_t                   trk_da_evt_fill;
   logic                             da_cfg_inj_done;
 
   lhn_slc_data u_dut (
@@ -123,9 +125,18 @@ module tb_slc_data;
       .da_dout_valid       (da_dout_valid),
       .da_dout             (da_dout),
       .dout_da_ready       (dout_da_ready),
+      .da_trk_evt_entry    (da_trk_evt_entry),
+      .trk_da_evt_fill     (trk_da_evt_fill),
       .da_cfg_event        (da_cfg_event),
       .da_cfg_inj_done     (da_cfg_inj_done)
   );
+
+  // Tracker stand-in for the request fields of the entry named by an event
+  always_comb begin
+    trk_da_evt_fill        = '0;
+    trk_da_evt_fill.port   = PORT_ID_WIDTH'(int'(da_trk_evt_entry) % NUM_PORTS);
+    trk_da_evt_fill.opcode = lhn_opcode_e'(int'(da_trk_evt_entry) % 10);
+  end
 
   // ---------------------------------------------------------------------------
   // Array model

@@ -110,6 +110,8 @@ module tb_mem_if;
   lhn_axi_r_t                            r;
   logic                                  r_ready;
   lhn_ras_event_t                        mem_cfg_event;
+  logic                  [ENTRY_WIDTH-1:0] mem_trk_evt_entry;
+  lhn_ras_event_t                        trk_mem_evt_fill;
 
   lhn_mem_if u_dut (
       .clk                     (clk),
@@ -155,8 +157,21 @@ module tb_mem_if;
       .mem_slc_r_valid         (r_valid),
       .mem_slc_r               (r),
       .slc_mem_r_ready         (r_ready),
+      .mem_trk_evt_entry       (mem_trk_evt_entry),
+      .trk_mem_evt_fill        (trk_mem_evt_fill),
       .mem_cfg_event           (mem_cfg_event)
   );
+
+  // Tracker stand-in: each entry's request has a port and opcode derived from its number
+  function automatic lhn_ras_event_t entry_fields(input int entry);
+    lhn_ras_event_t record;
+    record        = '0;
+    record.port   = PORT_ID_WIDTH'(entry % NUM_PORTS);
+    record.opcode = lhn_opcode_e'(entry % 10);
+    return record;
+  endfunction
+
+  assign trk_mem_evt_fill = entry_fields(int'(mem_trk_evt_entry));
 
   // ---------------------------------------------------------------------------
   // Lines, memory contents and the slice's view of each line
@@ -177,6 +192,7 @@ module tb_mem_if;
   } event_t;
 
   event_t          event_expect   [$];
+  int              read_err_entry [logic [LINE_ADDR_WIDTH-1:0]][$];
 
   longint unsigned cycle;
   longint unsigned last_progress;
@@ -262,6 +278,7 @@ module tb_mem_if;
           if (which != 1) entry.resp[0] = chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
           if (which != 0) entry.resp[1] = chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
           event_expect.push_back({ERR_MEM_READ, line_addr[line]});
+          read_err_entry[line_addr[line]].push_back(int'(ar.id));
         end
         if (int'(ar.id) < Entries) entry_resp[int'(ar.id)] = entry.resp;
         entry.due = cycle + 64'(lat_min) + 64'(below(lat_max - lat_min + 1));
@@ -595,6 +612,25 @@ module tb_mem_if;
         fail($sformatf(
              "unexpected event class %0d address %h", mem_cfg_event.err_class, mem_cfg_event.addr));
       end else begin
+        // Several failed reads of one line may be open, so any of their entries matches
+        if (mem_cfg_event.err_class == ERR_MEM_READ) begin
+          int match;
+          match = -1;
+          foreach (read_err_entry[event_expect[found].line][index]) begin
+            lhn_ras_event_t fields;
+            fields = entry_fields(read_err_entry[event_expect[found].line][index]);
+            if ((match < 0) && (mem_cfg_event.port == fields.port)
+                && (mem_cfg_event.opcode == fields.opcode)) begin
+              match = index;
+            end
+          end
+          if (match < 0) begin
+            fail($sformatf("read error of line %h names port %0d opcode %0d, no failed read's entry",
+                           event_expect[found].line, mem_cfg_event.port, mem_cfg_event.opcode));
+          end else begin
+            read_err_entry[event_expect[found].line].delete(match);
+          end
+        end
         event_expect.delete(found);
       end
     end

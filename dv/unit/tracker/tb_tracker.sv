@@ -211,6 +211,8 @@ module tb_tracker;
   logic                    mem_rd_done_err;
   logic                    wbb_freed;
   lhn_ras_event_t   [TRK_EVT_SOURCES-1:0] cfg_events;
+  lhn_ras_event_t                         da_evt_fill;
+  lhn_ras_event_t                         mem_evt_fill;
   logic             [  PORT_ID_WIDTH-1:0] snp_port;
 
   lhn_tracker u_dut (
@@ -272,6 +274,10 @@ module tb_tracker;
       .mem_trk_rd_done_entry(mem_rd_done_entry),
       .mem_trk_rd_done_err  (mem_rd_done_err),
       .mem_trk_wbb_freed    (wbb_freed),
+      .da_trk_evt_entry     (6'd0),
+      .trk_da_evt_fill      (da_evt_fill),
+      .mem_trk_evt_entry    (6'd0),
+      .trk_mem_evt_fill     (mem_evt_fill),
       .trk_cfg_event        (cfg_events)
   );
 
