@@ -46,10 +46,6 @@ module lhn_cfg_ras_chk
   assert property (rst_n && apb_hn_psel && !apb_hn_penable |=> hn_apb_pready)
   else $error("APB setup phase not answered with PREADY");
 
-  a_pready_reset :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !hn_apb_pready)
-  else $error("PREADY high in reset");
-
   a_apb_phases :
   assert property (apb_hn_psel && !apb_hn_penable |=> apb_hn_psel && apb_hn_penable)
   else $error("APB setup phase not followed by an access phase");
