@@ -90,6 +90,7 @@ module lhn_slice
   lhn_snp_result_t            snp_trk_done_result;
   logic [PORT_ID_WIDTH-1:0]   snp_trk_done_port;
 
+  lhn_ras_event_t [1:0]       pipe_ecc_event;
   logic [ENTRY_WIDTH-1:0]     da_trk_evt_entry;
   lhn_ras_event_t             trk_da_evt_fill;
   logic [ENTRY_WIDTH-1:0]     mem_trk_evt_entry;
@@ -336,8 +337,19 @@ module lhn_slice
     .pipe_da_req              (pipe_da_req),
     .da_pipe_space            (da_pipe_space),
     .pipe_cfg_inj_done        (pipe_inj_done),
-    .pipe_cfg_sf_event        (slc_cfg_event[SLICE_EVT_SF]),
-    .pipe_cfg_tag_event       (slc_cfg_event[SLICE_EVT_TAG])
+    .pipe_cfg_sf_event        (pipe_ecc_event[0]),
+    .pipe_cfg_tag_event       (pipe_ecc_event[1])
+  );
+
+  // The pipeline's records are formed from its P4 pass, which fans out widely,
+  // so they are registered before they leave the slice
+  lhn_slice_event_reg #(
+    .RECORDS(2)
+  ) u_pipe_event_reg (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .source_event (pipe_ecc_event),
+    .slc_cfg_event(slc_cfg_event[SLICE_EVT_SF+:2])
   );
 
   // ---------------------------------------------------------------------------
