@@ -297,7 +297,8 @@ The register and RAS tests are given in the following table.
      - Case
      - Status
    * - reg_reset_access
-     - Reset values, access types, PSLVERR cases, zero wait states
+     - Reset values, access types, PSLVERR cases, zero wait states outside
+       reset
      - planned
    * - reg_inject
      - Single and double injection into each array and slice mask,
@@ -367,9 +368,10 @@ The block has one reset. The reset tests are given in the following table.
      - Reset again before initialization has finished.
      - planned
    * - rst_first_cycle
-     - An APB access in the first cycle after each reset ends, I/O AW and
-       AR valid held from that cycle, and no credit or ready before
-       initialization has finished.
+     - An APB access in the first cycle after each reset ends, completed
+       with one wait state and correct data, I/O AW and AR valid held from
+       that cycle, and no credit or ready before initialization has
+       finished.
      - planned
 
 ============
