@@ -44,8 +44,10 @@ module lhn_cfg_ras
   localparam int StatusBits = NUM_ERR_CLASSES + 1;
   localparam int MaintDoneBit = NUM_ERR_CLASSES;
   localparam int CounterWidth = 32;
-  localparam int ClassIncrWidth = 8;
-  localparam int PortIncrWidth = 5;
+  localparam int SliceRecords = NUM_SLICES * SLICE_EVT_SOURCES;
+  localparam int PortEventsMax = (1 << EVENT_COUNT_WIDTH) - 1;
+  localparam int ClassIncrWidth = $clog2(SliceRecords + NUM_PORTS * PortEventsMax + 1);
+  localparam int PortIncrWidth = $clog2(SliceRecords + PortEventsMax + 1);
 
   localparam logic [StatusBits-1:0] IrqEnableReset = StatusBits'((1 << ERR_SF_UNCORR)
                                                                | (1 << ERR_TAG_UNCORR));
@@ -84,6 +86,8 @@ module lhn_cfg_ras
   logic                                                                    rdata_en;
   logic           [                APB_DATA_WIDTH-1:0]                     rdata_q;
   logic                                                                    slverr_q;
+  logic                                                                    pready_q;
+  logic                                                                    apb_done;
   logic                                                                    write_en;
   logic                                                                    unused_apb;
 
@@ -142,6 +146,7 @@ module lhn_cfg_ras
   logic           [               NUM_ERR_CLASSES-1:0][  CounterWidth-1:0] err_count_q;
   logic           [                     NUM_PORTS-1:0][  CounterWidth-1:0] proto_count_q;
   lhn_ras_event_t [               NUM_ERR_CLASSES-1:0]                     capture_q;
+  lhn_ras_event_t [               NUM_ERR_CLASSES-1:0]                     capture_d;
   logic           [               NUM_ERR_CLASSES-1:0]                     capture_en;
 
   // ---------------------------------------------------------------------------
@@ -149,7 +154,9 @@ module lhn_cfg_ras
   // ---------------------------------------------------------------------------
 
   // Decode and read data are taken in the setup phase and held in flops for
-  // the access phase, so the outputs leave the block from flops
+  // the access phase, so the outputs leave the block from flops. A setup
+  // phase that fell while the block was still in reset is decoded in its
+  // access phase instead, which then takes one wait state.
   assign apb_setup  = apb_hn_psel && !apb_hn_penable;
   assign apb_access = apb_hn_psel && apb_hn_penable;
   assign apb_write  = apb_hn_pwrite;
@@ -267,7 +274,8 @@ module lhn_cfg_ras
     endcase
   end
 
-  assign rdata_en = apb_setup;
+  assign rdata_en = apb_setup || (apb_access && !pready_q);
+  assign apb_done = apb_access && pready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,15 +287,24 @@ module lhn_cfg_ras
     end
   end
 
-  assign hn_apb_pready    = 1'b1;
-  assign hn_apb_prdata    = rdata_q;
-  assign hn_apb_pslverr   = slverr_q;
+  // PREADY is low in reset, so no transfer completes before the block can take it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q <= 1'b0;
+    end else if (rdata_en || apb_done) begin
+      pready_q <= rdata_en;
+    end
+  end
+
+  assign hn_apb_pready  = pready_q;
+  assign hn_apb_prdata  = rdata_q;
+  assign hn_apb_pslverr = slverr_q;
 
   // ---------------------------------------------------------------------------
   // Write strobes
   // ---------------------------------------------------------------------------
 
-  assign write_en         = apb_access && apb_write && !slverr_q;
+  assign write_en         = apb_done && apb_write && !slverr_q;
 
   assign write_ctrl       = write_en && (apb_addr == REG_CTRL);
   assign write_err_status = write_en && (apb_addr == REG_ERR_STATUS);
@@ -486,6 +503,34 @@ module lhn_cfg_ras
     end
   end
 
+  // Each class keeps only the fields that it defines
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_ERR_CLASSES; class_index++) begin
+      capture_d[class_index] = class_first[class_index];
+      case (lhn_err_class_e'(class_index))
+        ERR_MEM_READ, ERR_PROTOCOL: begin
+          capture_d[class_index].set = '0;
+          capture_d[class_index].way = '0;
+        end
+        ERR_MEM_WRITE: begin
+          capture_d[class_index].set    = '0;
+          capture_d[class_index].way    = '0;
+          capture_d[class_index].port   = '0;
+          capture_d[class_index].opcode = lhn_opcode_e'('0);
+        end
+        ERR_POISON_WR: begin
+          capture_d[class_index].syndrome = '0;
+          capture_d[class_index].set      = '0;
+          capture_d[class_index].way      = '0;
+          capture_d[class_index].port     = '0;
+          capture_d[class_index].opcode   = lhn_opcode_e'('0);
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // Clearing the status bit also clears the captured fields
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -493,7 +538,7 @@ module lhn_cfg_ras
     end else begin
       for (int class_index = 0; class_index < NUM_ERR_CLASSES; class_index++) begin
         if (capture_en[class_index]) begin
-          capture_q[class_index] <= class_first[class_index];
+          capture_q[class_index] <= capture_d[class_index];
         end else if (status_clear[class_index]) begin
           capture_q[class_index] <= '0;
         end

@@ -88,6 +88,13 @@ module lhn_slice
   logic                       snp_trk_done_valid;
   logic [ENTRY_WIDTH-1:0]     snp_trk_done_entry;
   lhn_snp_result_t            snp_trk_done_result;
+  logic [PORT_ID_WIDTH-1:0]   snp_trk_done_port;
+
+  lhn_ras_event_t [1:0]       pipe_ecc_event;
+  logic [ENTRY_WIDTH-1:0]     da_trk_evt_entry;
+  lhn_ras_event_t             trk_da_evt_fill;
+  logic [ENTRY_WIDTH-1:0]     mem_trk_evt_entry;
+  lhn_ras_event_t             trk_mem_evt_fill;
 
   logic                       pipe_mem_rd_valid;
   lhn_mem_rd_req_t            pipe_mem_rd;
@@ -223,6 +230,7 @@ module lhn_slice
     .snp_trk_done_valid    (snp_trk_done_valid),
     .snp_trk_done_entry    (snp_trk_done_entry),
     .snp_trk_done_result   (snp_trk_done_result),
+    .snp_trk_done_port     (snp_trk_done_port),
     .trk_da_wr_valid       (trk_da_wr_valid),
     .trk_da_wr             (trk_da_wr),
     .da_trk_wr_ready       (da_trk_wr_ready),
@@ -261,7 +269,11 @@ module lhn_slice
     .atomic_trk_rsp_new_data  (atomic_trk_rsp_new_data),
     .atomic_trk_rsp_new_be    (atomic_trk_rsp_new_be),
     .atomic_trk_rsp_new_poison(atomic_trk_rsp_new_poison),
-    .trk_cfg_event         (slc_cfg_event[SLICE_EVT_PROTO])
+    .da_trk_evt_entry      (da_trk_evt_entry),
+    .trk_da_evt_fill       (trk_da_evt_fill),
+    .mem_trk_evt_entry     (mem_trk_evt_entry),
+    .trk_mem_evt_fill      (trk_mem_evt_fill),
+    .trk_cfg_event         (slc_cfg_event[SLICE_EVT_PROTO+:TRK_EVT_SOURCES])
   );
 
   // ---------------------------------------------------------------------------
@@ -325,8 +337,19 @@ module lhn_slice
     .pipe_da_req              (pipe_da_req),
     .da_pipe_space            (da_pipe_space),
     .pipe_cfg_inj_done        (pipe_inj_done),
-    .pipe_cfg_sf_event        (slc_cfg_event[SLICE_EVT_SF]),
-    .pipe_cfg_tag_event       (slc_cfg_event[SLICE_EVT_TAG])
+    .pipe_cfg_sf_event        (pipe_ecc_event[0]),
+    .pipe_cfg_tag_event       (pipe_ecc_event[1])
+  );
+
+  // The pipeline's records are formed from its P4 pass, which fans out widely,
+  // so they are registered before they leave the slice
+  lhn_slice_event_reg #(
+    .RECORDS(2)
+  ) u_pipe_event_reg (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .source_event (pipe_ecc_event),
+    .slc_cfg_event(slc_cfg_event[SLICE_EVT_SF+:2])
   );
 
   // ---------------------------------------------------------------------------
@@ -349,6 +372,7 @@ module lhn_slice
     .snp_trk_done_valid  (snp_trk_done_valid),
     .snp_trk_done_entry  (snp_trk_done_entry),
     .snp_trk_done_result (snp_trk_done_result),
+    .snp_trk_done_port   (snp_trk_done_port),
     .snp_cfg_event       (slc_cfg_event[SLICE_EVT_SNOOP])
   );
 
@@ -380,6 +404,8 @@ module lhn_slice
     .da_dout              (da_dout),
     .dout_da_ready        (dout_da_ready),
     .da_cfg_inj_done      (da_inj_done),
+    .da_trk_evt_entry     (da_trk_evt_entry),
+    .trk_da_evt_fill      (trk_da_evt_fill),
     .da_cfg_event         (slc_cfg_event[SLICE_EVT_DATA])
   );
 
@@ -431,6 +457,8 @@ module lhn_slice
     .mem_slc_r_valid          (mem_slc_r_valid),
     .mem_slc_r                (mem_slc_r),
     .slc_mem_r_ready          (slc_mem_r_ready),
+    .mem_trk_evt_entry        (mem_trk_evt_entry),
+    .trk_mem_evt_fill         (trk_mem_evt_fill),
     .mem_cfg_event            (slc_cfg_event[SLICE_EVT_MEM])
   );
 
