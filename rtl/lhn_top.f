@@ -9,5 +9,6 @@ rtl/pkg/lhn_pkg.sv
 -f rtl/snoop/snoop.f
 -f rtl/data/data.f
 -f rtl/mem/mem.f
+-f rtl/maint/maint.f
 -f rtl/slice/slice.f
 rtl/top/lhn_top.sv

@@ -8,4 +8,5 @@
 -f rtl/snoop/snoop_chk.f
 -f rtl/data/data_chk.f
 -f rtl/mem/mem_chk.f
+-f rtl/maint/maint_chk.f
 -f rtl/slice/slice_chk.f

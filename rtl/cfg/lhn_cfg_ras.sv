@@ -65,6 +65,9 @@ module lhn_cfg_ras
   localparam int InjMaskLsb = 4;
   localparam int InjPendingLsb = 8;
   localparam int MaintStartBit = 4;
+  localparam int MaintRefusedBit = 2;
+  localparam int MaintProgressLsb = 12;
+  localparam int ProgressWidth = SLC_SET_WIDTH + 3;
   localparam logic [1:0] InjArrayReserved = 2'd3;
   localparam logic [1:0] MaintOpReserved = 2'd3;
 
@@ -129,6 +132,10 @@ module lhn_cfg_ras
   logic           [                    NUM_SLICES-1:0]                     slice_finish;
   logic                                                                    all_done_q;
   logic                                                                    maint_busy;
+  logic                                                                    busy_start_q;
+  logic                                                                    maint_refused_q;
+  logic           [                    NUM_SLICES-1:0][SLC_SET_WIDTH:0]    maint_walked_q;
+  logic           [                 ProgressWidth-1:0]                     maint_progress;
   logic           [APB_DATA_WIDTH-1:LINE_OFFSET_WIDTH]                     base_lo_q;
   logic           [       PA_WIDTH-APB_DATA_WIDTH-1:0]                     base_hi_q;
   logic           [APB_DATA_WIDTH-1:LINE_OFFSET_WIDTH]                     lim_lo_q;
@@ -223,10 +230,12 @@ module lhn_cfg_ras
       end
       REG_MAINT_CTRL:    read_data = APB_DATA_WIDTH'(maint_op_q);
       REG_MAINT_STATUS: begin
-        read_data[0]             = maint_busy;
-        read_data[1]             = all_done_q;
-        read_data[4+:NUM_SLICES] = slice_busy_q;
-        read_data[8+:NUM_SLICES] = slice_done_q;
+        read_data[0]                               = maint_busy;
+        read_data[1]                               = all_done_q;
+        read_data[MaintRefusedBit]                 = maint_refused_q;
+        read_data[4+:NUM_SLICES]                   = slice_busy_q;
+        read_data[8+:NUM_SLICES]                   = slice_done_q;
+        read_data[MaintProgressLsb+:ProgressWidth] = maint_progress;
       end
       REG_MAINT_BASE_LO: read_data = {base_lo_q, LINE_OFFSET_WIDTH'(0)};
       REG_MAINT_BASE_HI: read_data = APB_DATA_WIDTH'(base_hi_q);
@@ -355,12 +364,14 @@ module lhn_cfg_ras
       inj_done_q      <= '0;
       maint_busy_q    <= '0;
       maint_done_q    <= '0;
+      maint_walked_q  <= '0;
     end else begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         init_done_q[slice]  <= slc_cfg_status[slice].init_done;
         inj_done_q[slice]   <= slc_cfg_status[slice].inj_done;
         maint_busy_q[slice] <= slc_cfg_status[slice].maint_busy;
         maint_done_q[slice] <= slc_cfg_status[slice].maint_done;
+        maint_walked_q[slice] <= slc_cfg_status[slice].maint_walked;
       end
       all_init_done_q <= &init_done_q;
     end
@@ -396,6 +407,37 @@ module lhn_cfg_ras
 
   assign maint_start = write_maint_ctrl && apb_wdata[MaintStartBit];
   assign maint_busy  = |slice_busy_q;
+
+  // A start refused because a walk runs sets REFUSED, which the next accepted
+  // start clears. The cause is taken in the setup phase, like the error.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_start_q    <= 1'b0;
+      maint_refused_q <= 1'b0;
+    end else begin
+      if (rdata_en) begin
+        busy_start_q <= apb_write && (apb_addr == REG_MAINT_CTRL) && apb_wdata[MaintStartBit] &&
+                        maint_busy;
+      end
+      if (maint_start) begin
+        maint_refused_q <= 1'b0;
+      end else if (apb_access && apb_write && busy_start_q) begin
+        maint_refused_q <= 1'b1;
+      end
+    end
+  end
+
+  // Set indices walked, summed over the slices. The counts still seen during
+  // the two cycles after a start are the old walk's, so they read as zero.
+  always_comb begin
+    maint_progress = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      maint_progress = maint_progress + ProgressWidth'(maint_walked_q[slice]);
+    end
+    if (maint_start_q || maint_guard_q) begin
+      maint_progress = '0;
+    end
+  end
 
   // The slice status is seen two cycles after the start pulse reaches the
   // slices, so it is ignored for those two cycles

@@ -39,6 +39,8 @@ module lhn_mem_if
     output logic                          mem_trk_rd_done_err,
     output logic                          mem_trk_wbb_freed,
     output logic                          mem_maint_idle,
+    input  logic                          maint_mem_drain_mark,
+    output logic                          mem_maint_drained,
 
     // Read data to requesters
     output logic     mem_dout_valid,
@@ -103,6 +105,8 @@ module lhn_mem_if
       .mem_trk_wr_done_entry   (mem_trk_wr_done_entry),
       .mem_trk_wbb_freed       (mem_trk_wbb_freed),
       .mem_maint_idle          (mem_maint_idle),
+      .maint_mem_drain_mark    (maint_mem_drain_mark),
+      .mem_maint_drained       (mem_maint_drained),
       .wr_rd_tail              (wr_rd_tail),
       .wr_rd_line              (wr_rd_line),
       .wr_rd_alloc_valid       (wr_rd_alloc_valid),

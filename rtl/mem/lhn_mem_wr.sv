@@ -29,6 +29,8 @@ module lhn_mem_wr
     output logic        [ENTRY_WIDTH-1:0] mem_trk_wr_done_entry,
     output logic                          mem_trk_wbb_freed,
     output logic                          mem_maint_idle,
+    input  logic                          maint_mem_drain_mark,
+    output logic                          mem_maint_drained,
 
     // Pending writes seen by the read side
     output logic [WRITE_TABLE_SIZE-1:0]                      wr_rd_tail,
@@ -133,6 +135,7 @@ module lhn_mem_wr
   logic           [      WRITE_TABLE_SIZE-1:0][LINE_ADDR_WIDTH-1:0] table_line_q;
   logic           [      WRITE_TABLE_SIZE-1:0][ WBB_SLOT_WIDTH-1:0] table_slot_q;
   logic           [             WBB_LINES-1:0]                      slot_valid_q;
+  logic           [      WRITE_TABLE_SIZE-1:0]                      drain_q;
   logic           [             WBB_LINES-1:0][   TableIdWidth-1:0] slot_table_q;
 
   // ---------------------------------------------------------------------------
@@ -537,6 +540,21 @@ module lhn_mem_wr
   end
 
   assign mem_maint_idle = table_valid_q == '0;
+
+  // Writes pending at the mark, each left once its B response is taken. Every
+  // line in the write-back buffer has its table entry, so the table covers both.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= '0;
+    end else if (maint_mem_drain_mark) begin
+      drain_q <= (table_valid_q | (alloc_valid ? (WRITE_TABLE_SIZE'(1'b1) << alloc_id) : '0)) &
+                 ~b_free;
+    end else begin
+      drain_q <= drain_q & ~b_free;
+    end
+  end
+
+  assign mem_maint_drained = (drain_q == '0);
 
   // ---------------------------------------------------------------------------
   // Events

@@ -48,6 +48,10 @@ module lhn_pipe
     output lhn_da_req_t                           pipe_da_req,
     input  logic                                  da_pipe_space,
 
+    // Sets read by maintenance walk passes
+    output logic          pipe_maint_walk_valid,
+    output lhn_walk_set_t pipe_maint_walk,
+
     // ECC events
     output lhn_ras_event_t pipe_cfg_sf_event,
     output lhn_ras_event_t pipe_cfg_tag_event
@@ -313,6 +317,14 @@ module lhn_pipe
 
   assign pipe_trk_cam_valid = valid_p3 && victim_p3;
   assign pipe_trk_cam_line  = victim_line_p3;
+
+  // A walk pass takes no table row and hands the set it read to the walker
+  assign pipe_maint_walk_valid     = valid_p3 && (pass_p3.kind == PASS_WALK);
+  assign pipe_maint_walk.line_addr = pass_p3.line_addr;
+  assign pipe_maint_walk.sf_valid  = sf_view_p3.valid & ~sf_view_p3.uncorrectable;
+  assign pipe_maint_walk.sf_entry  = sf_entry_p3;
+  assign pipe_maint_walk.slc_valid = tag_view_p3.valid & ~tag_view_p3.uncorrectable;
+  assign pipe_maint_walk.slc_tag   = tag_entry_p3;
 
   // ---------------------------------------------------------------------------
   // P4: replay check, array writes and actions

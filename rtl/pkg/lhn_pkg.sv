@@ -559,6 +559,16 @@ package lhn_pkg;
     logic [SLC_WAYS-1:0] slc_lock;
   } lhn_lock_mask_t;
 
+  // One set read by a maintenance walk pass, after correction. Ways found
+  // uncorrectable are not valid.
+  typedef struct packed {
+    logic [LINE_ADDR_WIDTH-1:0]  line_addr;
+    logic [SF_WAYS-1:0]          sf_valid;
+    lhn_sf_entry_t [SF_WAYS-1:0] sf_entry;
+    logic [SLC_WAYS-1:0]         slc_valid;
+    lhn_slc_tag_t [SLC_WAYS-1:0] slc_tag;
+  } lhn_walk_set_t;
+
   // Back-invalidation entry request from the pipeline
   typedef struct packed {
     logic [LINE_ADDR_WIDTH-1:0] line_addr;
@@ -636,10 +646,11 @@ package lhn_pkg;
   } lhn_slice_cfg_t;
 
   typedef struct packed {
-    logic init_done;
-    logic inj_done;
-    logic maint_busy;
-    logic maint_done;
+    logic                     init_done;
+    logic                     inj_done;
+    logic                     maint_busy;
+    logic                     maint_done;
+    logic [SLC_SET_WIDTH:0]   maint_walked;
   } lhn_slice_status_t;
 
   // ---------------------------------------------------------------------------

@@ -126,6 +126,27 @@ module lhn_slice
   logic [ENTRY_WIDTH-1:0]     mem_trk_rd_done_entry;
   logic                       mem_trk_rd_done_err;
   logic                       mem_maint_idle;
+  logic                       unused_mem_idle;
+  logic                       mem_maint_drained;
+  logic                       maint_mem_drain_mark;
+
+  logic                       maint_pipe_pass_valid;
+  lhn_pass_t                  maint_pipe_pass;
+  logic                       pipe_pass_valid;
+  lhn_pass_t                  pipe_pass;
+  logic                       pipe_result_valid;
+  logic                       pipe_maint_walk_valid;
+  lhn_walk_set_t              pipe_maint_walk;
+  logic                       maint_trk_req_valid;
+  logic [LINE_ADDR_WIDTH-1:0] maint_trk_req_line;
+  logic                       maint_trk_req_inv;
+  logic                       trk_maint_req_ready;
+  logic                       trk_maint_idle;
+  logic                       maint_trk_hold_valid;
+  logic [SLC_SET_WIDTH-1:0]   maint_trk_hold_set;
+  logic                       maint_trk_stall;
+  logic [NUM_BANKS-1:0]       maint_trk_bank_block;
+  logic                       trk_maint_window;
 
   logic                       trk_dout_valid;
   lhn_dat_t                   trk_dout;
@@ -194,6 +215,16 @@ module lhn_slice
     .pipe_trk_busy         (pipe_trk_busy),
     .pipe_trk_result_valid (pipe_trk_result_valid),
     .pipe_trk_result       (pipe_trk_result),
+    .maint_trk_req_valid   (maint_trk_req_valid),
+    .maint_trk_req_line    (maint_trk_req_line),
+    .maint_trk_req_inv     (maint_trk_req_inv),
+    .trk_maint_req_ready   (trk_maint_req_ready),
+    .trk_maint_idle        (trk_maint_idle),
+    .maint_trk_hold_valid  (maint_trk_hold_valid),
+    .maint_trk_hold_set    (maint_trk_hold_set),
+    .maint_trk_stall       (maint_trk_stall),
+    .maint_trk_bank_block  (maint_trk_bank_block),
+    .trk_maint_window      (trk_maint_window),
     .pipe_trk_lock_valid   (pipe_trk_lock_valid),
     .pipe_trk_lock_set     (pipe_trk_lock_set),
     .trk_pipe_lock         (trk_pipe_lock),
@@ -232,6 +263,43 @@ module lhn_slice
   );
 
   // ---------------------------------------------------------------------------
+  // Maintenance walk
+  // ---------------------------------------------------------------------------
+
+  lhn_maint_walk u_maint_walk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .cfg_maint_cfg         (cfg_slc_cfg),
+    .trk_pipe_pass_valid   (trk_pipe_pass_valid),
+    .pipe_maint_busy       (pipe_trk_busy),
+    .maint_pipe_pass_valid (maint_pipe_pass_valid),
+    .maint_pipe_pass       (maint_pipe_pass),
+    .pipe_maint_walk_valid (pipe_maint_walk_valid),
+    .pipe_maint_walk       (pipe_maint_walk),
+    .maint_trk_hold_valid  (maint_trk_hold_valid),
+    .maint_trk_hold_set    (maint_trk_hold_set),
+    .maint_trk_stall       (maint_trk_stall),
+    .maint_trk_bank_block  (maint_trk_bank_block),
+    .trk_maint_window      (trk_maint_window),
+    .maint_trk_req_valid   (maint_trk_req_valid),
+    .maint_trk_req_line    (maint_trk_req_line),
+    .maint_trk_req_inv     (maint_trk_req_inv),
+    .trk_maint_req_ready   (trk_maint_req_ready),
+    .trk_maint_idle        (trk_maint_idle),
+    .maint_mem_drain_mark  (maint_mem_drain_mark),
+    .mem_maint_drained     (mem_maint_drained),
+    .maint_cfg_busy        (slc_cfg_status.maint_busy),
+    .maint_cfg_done        (slc_cfg_status.maint_done),
+    .maint_cfg_walked      (slc_cfg_status.maint_walked)
+  );
+
+  // The walker issues only in cycles without a tracker pass, and a walk
+  // pass's result concerns no entry
+  assign pipe_pass_valid       = trk_pipe_pass_valid || maint_pipe_pass_valid;
+  assign pipe_pass             = maint_pipe_pass_valid ? maint_pipe_pass : trk_pipe_pass;
+  assign pipe_trk_result_valid = pipe_result_valid && (pipe_trk_result.kind != PASS_WALK);
+
+  // ---------------------------------------------------------------------------
   // Slice pipeline, snoop filter and SLC tags
   // ---------------------------------------------------------------------------
 
@@ -241,10 +309,10 @@ module lhn_slice
     .strap_slice_id           (strap_slice_id),
     .pipe_init_done           (pipe_init_done),
     .cfg_pipe_cfg             (cfg_slc_cfg),
-    .trk_pipe_pass_valid      (trk_pipe_pass_valid),
-    .trk_pipe_pass            (trk_pipe_pass),
+    .trk_pipe_pass_valid      (pipe_pass_valid),
+    .trk_pipe_pass            (pipe_pass),
     .pipe_trk_busy            (pipe_trk_busy),
-    .pipe_trk_result_valid    (pipe_trk_result_valid),
+    .pipe_trk_result_valid    (pipe_result_valid),
     .pipe_trk_result          (pipe_trk_result),
     .pipe_trk_lock_valid      (pipe_trk_lock_valid),
     .pipe_trk_lock_set        (pipe_trk_lock_set),
@@ -266,6 +334,8 @@ module lhn_slice
     .pipe_da_req_valid        (pipe_da_req_valid),
     .pipe_da_req              (pipe_da_req),
     .da_pipe_space            (da_pipe_space),
+    .pipe_maint_walk_valid    (pipe_maint_walk_valid),
+    .pipe_maint_walk          (pipe_maint_walk),
     .pipe_cfg_inj_done        (pipe_inj_done),
     .pipe_cfg_sf_event        (slc_cfg_event[SLICE_EVT_SF]),
     .pipe_cfg_tag_event       (slc_cfg_event[SLICE_EVT_TAG])
@@ -355,6 +425,8 @@ module lhn_slice
     .mem_trk_rd_done_err      (mem_trk_rd_done_err),
     .mem_trk_wbb_freed        (mem_trk_wbb_freed),
     .mem_maint_idle           (mem_maint_idle),
+    .maint_mem_drain_mark     (maint_mem_drain_mark),
+    .mem_maint_drained        (mem_maint_drained),
     .mem_dout_valid           (mem_dout_valid),
     .mem_dout                 (mem_dout),
     .dout_mem_ready           (dout_mem_ready),
@@ -404,10 +476,9 @@ module lhn_slice
   // Status
   // ---------------------------------------------------------------------------
 
-  // Maintenance status is driven once the walk engine lands
+  // Maintenance status comes from the walker, which waits for its own drain set
   assign slc_cfg_status.init_done  = pipe_init_done;
   assign slc_cfg_status.inj_done   = pipe_inj_done || da_inj_done;
-  assign slc_cfg_status.maint_busy = 1'b0;
-  assign slc_cfg_status.maint_done = mem_maint_idle;
+  assign unused_mem_idle           = mem_maint_idle;
 
 endmodule

@@ -99,11 +99,16 @@ module lhn_tracker_chk
         end else if (BINV_POOL[index]) begin
           bad_pool[index] = (entry_view[index].req.opcode != OP_BINV);
         end else if (GENERAL_POOL[index]) begin
-          bad_pool[index] = (entry_view[index].req.opcode == OP_BINV);
+          bad_pool[index] = (entry_view[index].req.opcode == OP_BINV) ||
+                            (entry_view[index].req.opcode == OP_CLEAN) ||
+                            (entry_view[index].req.opcode == OP_CLEAN_INV);
+        end else if (MaintPool[index]) begin
+          bad_pool[index] = (entry_view[index].req.opcode != OP_CLEAN) &&
+                            (entry_view[index].req.opcode != OP_CLEAN_INV);
         end
       end
-      if (MaintPool[index]) begin
-        bad_pool[index] = (entry_view[index].phase != PHASE_FREE);
+      if (MaintPool[index] && (entry_view[index].phase == PHASE_RESERVED)) begin
+        bad_pool[index] = 1'b1;
       end
     end
   end

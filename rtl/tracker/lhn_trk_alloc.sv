@@ -21,6 +21,18 @@ module lhn_trk_alloc
     input  lhn_binv_req_t pipe_trk_binv,
     output logic          trk_pipe_binv_avail,
 
+    // Maintenance entries and issue hold
+    input  logic                       maint_trk_req_valid,
+    input  logic [LINE_ADDR_WIDTH-1:0] maint_trk_req_line,
+    input  logic                       maint_trk_req_inv,
+    output logic                       trk_maint_req_ready,
+    output logic                       trk_maint_idle,
+    input  logic                       maint_trk_hold_valid,
+    input  logic [  SLC_SET_WIDTH-1:0] maint_trk_hold_set,
+    input  logic                       maint_trk_stall,
+    input  logic [      NUM_BANKS-1:0] maint_trk_bank_block,
+    output logic                       trk_maint_window,
+
     // Entry state
     input lhn_trk_view_t [NUM_ENTRIES-1:0] entry_view,
 
@@ -52,7 +64,8 @@ module lhn_trk_alloc
     output logic         [ ENTRY_WIDTH-1:0] succ_entry,
     output logic         [ NUM_ENTRIES-1:0] unhead_en,
 
-    // A new chain head, offered to the issue stage in its link cycle
+    // A new chain head, offered to the issue stage in its link cycle, and the
+    // entries held back by a claim or by the maintenance walk
     output logic                           new_valid,
     output logic         [ENTRY_WIDTH-1:0] new_entry,
     output lhn_trk_req_t                   new_req,
@@ -67,11 +80,14 @@ module lhn_trk_alloc
     output lhn_req_msg_t resend_error_req
 );
 
-  typedef enum logic [1:0] {
-    LINK_NONE    = 2'd0,
-    LINK_BINV    = 2'd1,
-    LINK_DEFER   = 2'd2,
-    LINK_REQUEST = 2'd3
+  localparam logic [NUM_ENTRIES-1:0] MaintPool = pool_mask(MAINT_FIRST, MAINT_ENTRIES);
+
+  typedef enum logic [2:0] {
+    LINK_NONE    = 3'd0,
+    LINK_BINV    = 3'd1,
+    LINK_DEFER   = 3'd2,
+    LINK_MAINT   = 3'd3,
+    LINK_REQUEST = 3'd4
   } link_source_e;
 
   logic                                   req_ready;
@@ -104,6 +120,14 @@ module lhn_trk_alloc
   logic             [    NUM_ENTRIES-1:0] free_general;
   logic             [    NUM_ENTRIES-1:0] free_evict;
   logic             [    NUM_ENTRIES-1:0] free_binv;
+  logic             [    NUM_ENTRIES-1:0] free_maint;
+  logic             [    NUM_ENTRIES-1:0] pick_maint;
+  logic             [    NUM_ENTRIES-1:0] hold_match;
+  logic             [    NUM_ENTRIES-1:0] window_match;
+  logic             [    NUM_ENTRIES-1:0] maint_block;
+  logic                                   maint_new_block;
+  logic                                   window_q;
+  lhn_trk_req_t                           maint_req;
   logic             [    NUM_ENTRIES-1:0] pick_general;
   logic             [    NUM_ENTRIES-1:0] pick_evict;
   logic             [    NUM_ENTRIES-1:0] pick_request;
@@ -158,6 +182,8 @@ module lhn_trk_alloc
   assign pick_general = lowest(free_general);
   assign pick_evict   = (|free_evict) ? lowest(free_evict) : pick_general;
   assign pick_binv    = lowest(free_binv);
+  assign free_maint   = is_free & MaintPool;
+  assign pick_maint   = lowest(free_maint);
 
   // ---------------------------------------------------------------------------
   // Request stage
@@ -280,12 +306,16 @@ module lhn_trk_alloc
   // Link CAM
   // ---------------------------------------------------------------------------
 
-  // One link per cycle: back-invalidation, then deferred resend, then the request stage
+  // One link per cycle: back-invalidation, deferred resend, maintenance, then
+  // the request stage. A maintenance entry links at most twice per CLEAN, so
+  // requests lose little to it.
   always_comb begin
     if (binv_valid_q) begin
       link_source = LINK_BINV;
     end else if (defer_valid_q) begin
       link_source = LINK_DEFER;
+    end else if (maint_trk_req_valid && (|free_maint)) begin
+      link_source = LINK_MAINT;
     end else if (a1_valid && a1_needs_link) begin
       link_source = LINK_REQUEST;
     end else begin
@@ -308,6 +338,10 @@ module lhn_trk_alloc
       LINK_DEFER: begin
         link_req    = defer_req_q;
         link_target = decode(defer_entry_q);
+      end
+      LINK_MAINT: begin
+        link_req    = maint_req;
+        link_target = pick_maint;
       end
       default: begin
       end
@@ -375,9 +409,9 @@ module lhn_trk_alloc
   end
 
   // Entries on a line being claimed are held back so the claim sees them still idle
-  assign claim_block = (link_source == LINK_BINV && link_claim) ? line_match : '0;
+  assign claim_block = ((link_source == LINK_BINV && link_claim) ? line_match : '0) | maint_block;
 
-  assign new_valid   = linking && link_head;
+  assign new_valid   = linking && link_head && !maint_new_block;
   assign new_entry   = encode(link_target);
   assign new_req     = link_req;
 
@@ -403,7 +437,8 @@ module lhn_trk_alloc
     if (a1_needs_notice && !notice_ready) begin
       a1_done = 1'b0;
     end
-    if (a1_takes && !a1_needs_link && (link_source == LINK_BINV)) begin
+    if (a1_takes && !a1_needs_link &&
+        ((link_source == LINK_BINV) || (link_source == LINK_MAINT))) begin
       a1_done = 1'b0;
     end
   end
@@ -417,6 +452,9 @@ module lhn_trk_alloc
       take_en        = pick_binv;
       take_req       = link_req;
       take_way_valid = 1'b1;
+    end else if (link_source == LINK_MAINT) begin
+      take_en  = pick_maint;
+      take_req = link_req;
     end else if (a1_done && a1_takes) begin
       take_en = a1_accept ? pick_request : reserved_match;
     end
@@ -434,5 +472,46 @@ module lhn_trk_alloc
 
   assign resend_error       = a1_done && a1_resend_error;
   assign resend_error_req   = a1_msg;
+
+  // ---------------------------------------------------------------------------
+  // Maintenance entries and issue hold
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    maint_req           = '0;
+    maint_req.opcode    = maint_trk_req_inv ? OP_CLEAN_INV : OP_CLEAN;
+    maint_req.line_addr = maint_trk_req_line;
+  end
+
+  assign trk_maint_req_ready = (link_source == LINK_MAINT);
+  assign trk_maint_idle      = (free_maint == MaintPool);
+
+  // The walker holds lookups of one set and may stop or bank-block every pick
+  // for a cycle to make room for its own passes
+  always_comb begin
+    for (int index = 0; index < NUM_ENTRIES; index++) begin
+      hold_match[index]   = maint_trk_hold_valid &&
+                            (slc_set_of(entry_view[index].req.line_addr) == maint_trk_hold_set);
+      window_match[index] = hold_match[index] && (entry_view[index].looked_up ||
+                                                  (entry_view[index].phase == PHASE_PASS));
+      maint_block[index]  = maint_trk_stall ||
+                            maint_trk_bank_block[bank_of(entry_view[index].req.line_addr)] ||
+                            (hold_match[index] && (entry_view[index].phase == PHASE_LOOKUP));
+    end
+  end
+
+  assign maint_new_block = maint_trk_stall || maint_trk_bank_block[bank_of(link_line)] ||
+                           (maint_trk_hold_valid && (slc_set_of(link_line) == maint_trk_hold_set));
+
+  // Entries of the held set that have looked up or have a pass in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= 1'b0;
+    end else begin
+      window_q <= |window_match;
+    end
+  end
+
+  assign trk_maint_window = window_q;
 
 endmodule

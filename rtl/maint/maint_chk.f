@@ -1,0 +1,1 @@
+rtl/maint/lhn_maint_walk_chk.sv
