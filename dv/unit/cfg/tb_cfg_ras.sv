@@ -99,6 +99,8 @@ module tb_cfg_ras;
   logic           [ 3:0] model_inj_pending;
   logic           [ 1:0] model_maint_op;
   logic           [ 3:0] model_slice_busy;
+  logic                  model_refused;
+  logic           [12:0] model_progress;
   logic           [ 3:0] model_slice_done;
   logic           [31:6] model_base_lo;
   logic           [15:0] model_base_hi;
@@ -125,6 +127,8 @@ module tb_cfg_ras;
     model_inj_pending = '0;
     model_maint_op    = '0;
     model_slice_busy  = '0;
+    model_refused     = 1'b0;
+    model_progress    = '0;
     model_slice_done  = '0;
     model_base_lo     = '0;
     model_base_hi     = '0;
@@ -190,7 +194,9 @@ module tb_cfg_ras;
       };
       AddrMaintCtrl: expected = {30'b0, model_maint_op};
       AddrMaintStatus:
-      expected = {20'b0, model_slice_done, model_slice_busy, 2'b0, all_done, maint_busy};
+      expected = {
+        7'b0, model_progress, model_slice_done, model_slice_busy, 1'b0, model_refused, all_done, maint_busy
+      };
       AddrBaseLo: expected = {model_base_lo, 6'b0};
       AddrBaseHi: expected = {16'b0, model_base_hi};
       AddrLimLo: expected = {model_lim_lo, 6'b0};
@@ -286,6 +292,9 @@ module tb_cfg_ras;
         model_inj_pending = data[0] ? data[7:4] : 4'b0;
       end
       AddrMaintCtrl: begin
+        if (busy && data[4]) begin
+          model_refused = 1'b1;
+        end
         if (busy || (data[4] && ((data[1:0] == 2'd3) || (slice_init != 4'hF)))) begin
           return 1'b1;
         end
@@ -293,6 +302,8 @@ module tb_cfg_ras;
         if (data[4]) begin
           model_slice_busy = 4'hF;
           model_slice_done = 4'h0;
+          model_refused    = 1'b0;
+          model_progress   = '0;
         end
       end
       AddrBaseLo: begin
@@ -427,6 +438,11 @@ module tb_cfg_ras;
           end
         end
         slice_status[slice].maint_busy <= slice_running[slice];
+        if (slice_cfg[slice].maint_start) begin
+          slice_status[slice].maint_walked <= '0;
+        end else if (finished) begin
+          slice_status[slice].maint_walked <= 11'(SLC_SETS);
+        end
         slice_status[slice].maint_done <= maint_level_mode ? !slice_running[slice] : finished;
       end
     end
@@ -708,6 +724,7 @@ module tb_cfg_ras;
       repeat (6) @(posedge clk);
       model_slice_busy = 4'h0;
       model_slice_done = 4'hF;
+      model_progress   = 13'(NUM_SLICES * SLC_SETS);
       model_status[NUM_ERR_CLASSES] = 1'b1;
       check_read(AddrMaintStatus);
       check_read(AddrErrStatus);

@@ -359,6 +359,7 @@ module lhn_slice
   assign slc_cfg_status.inj_done   = 1'b0;
   assign slc_cfg_status.maint_busy = 1'b0;
   assign slc_cfg_status.maint_done = 1'b1;
+  assign slc_cfg_status.maint_walked = '0;
   assign slc_cfg_event             = '0;
 
 endmodule

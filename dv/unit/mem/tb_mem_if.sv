@@ -91,6 +91,7 @@ module tb_mem_if;
   logic                                  mem_trk_rd_done_err;
   logic                                  mem_trk_wbb_freed;
   logic                                  mem_maint_idle;
+  logic                                  mem_maint_drained;
   logic                                  mem_dout_valid;
   lhn_dat_t                              mem_dout;
   logic                                  dout_mem_ready;
@@ -137,6 +138,8 @@ module tb_mem_if;
       .mem_trk_rd_done_err     (mem_trk_rd_done_err),
       .mem_trk_wbb_freed       (mem_trk_wbb_freed),
       .mem_maint_idle          (mem_maint_idle),
+      .maint_mem_drain_mark    (1'b0),
+      .mem_maint_drained       (mem_maint_drained),
       .mem_dout_valid          (mem_dout_valid),
       .mem_dout                (mem_dout),
       .dout_mem_ready          (dout_mem_ready),
@@ -798,6 +801,7 @@ module tb_mem_if;
     end
     repeat (10) step(1'b0, 1'b0, 0, 1, 1'b0);
     if (!slice_idle() || !mem_maint_idle) fail("interface did not drain");
+    if (!mem_maint_drained) fail("drain set not empty without a mark");
   endtask
 
   // ---------------------------------------------------------------------------

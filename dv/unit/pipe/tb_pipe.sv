@@ -58,6 +58,8 @@ module tb_pipe;
   lhn_ras_event_t                         pipe_cfg_sf_event;
   lhn_ras_event_t                         pipe_cfg_tag_event;
   logic             [ SLICE_ID_WIDTH-1:0] strap_slice_id;
+  logic                                   pipe_maint_walk_valid;
+  lhn_walk_set_t                          unused_walk_set;
 
   initial begin
     clk = 1'b0;
@@ -96,6 +98,8 @@ module tb_pipe;
       .pipe_da_req_valid       (pipe_da_req_valid),
       .pipe_da_req             (pipe_da_req),
       .da_pipe_space           (da_pipe_space),
+      .pipe_maint_walk_valid   (pipe_maint_walk_valid),
+      .pipe_maint_walk         (unused_walk_set),
       .pipe_cfg_sf_event       (pipe_cfg_sf_event),
       .pipe_cfg_tag_event      (pipe_cfg_tag_event)
   );
@@ -1802,6 +1806,13 @@ module tb_pipe;
     expect_no_ecc = 1;
     run_one(0, OP_READ_ONCE, IO_PORT_ID);
   endtask
+
+  // This testbench issues no walk pass
+  always @(posedge clk) begin
+    if (rst_n && pipe_maint_walk_valid) begin
+      fail("walk set reported without a walk pass");
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin

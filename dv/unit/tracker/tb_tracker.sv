@@ -209,6 +209,9 @@ module tb_tracker;
   logic                    mem_rd_done_err;
   logic                    wbb_freed;
   lhn_ras_event_t          cfg_event;
+  logic                    maint_ready;
+  logic                    maint_idle;
+  logic                    unused_maint_window;
 
   lhn_tracker u_dut (
       .clk                  (clk),
@@ -243,6 +246,16 @@ module tb_tracker;
       .trk_pipe_binv_avail  (binv_avail),
       .pipe_trk_binv_valid  (binv_valid),
       .pipe_trk_binv        (binv_req),
+      .maint_trk_req_valid  (1'b0),
+      .maint_trk_req_line   ('0),
+      .maint_trk_req_inv    (1'b0),
+      .trk_maint_req_ready  (maint_ready),
+      .trk_maint_idle       (maint_idle),
+      .maint_trk_hold_valid (1'b0),
+      .maint_trk_hold_set   ('0),
+      .maint_trk_stall      (1'b0),
+      .maint_trk_bank_block ('0),
+      .trk_maint_window     (unused_maint_window),
       .snp_trk_done_valid   (snp_valid),
       .snp_trk_done_entry   (snp_entry),
       .snp_trk_done_result  (snp_result),
@@ -270,6 +283,13 @@ module tb_tracker;
       .mem_trk_wbb_freed    (wbb_freed),
       .trk_cfg_event        (cfg_event)
   );
+
+  // No maintenance entry is requested here, so the pool stays free
+  always @(posedge clk) begin
+    if (rst_n && (maint_ready || !maint_idle)) begin
+      fail("maintenance entry used without a request");
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Test state
