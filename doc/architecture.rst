@@ -98,9 +98,13 @@ The units are listed in the following table. Each unit is a directory under
      - Atomic ALU on one line, old-value return
    * - Configuration and RAS
      - cfg
-     - 1 block, 4 walkers
+     - 1
      - APB4 registers, syndrome capture, counters, interrupt, error
-       injection, maintenance walk
+       injection, maintenance registers
+   * - Maintenance walker
+     - maint
+     - 4
+     - Set walk, issue hold, CLEAN and CLEAN_INV requests, write drain
    * - Slice top
      - slice
      - 4
@@ -399,16 +403,50 @@ An uncorrectable SF or SLC tag error invalidates the way and is fatal,
 because the lines the way tracked are no longer coherent or their dirty data
 is lost.
 
-Maintenance runs on all four slices at once, each with its own walker and
-the two maintenance entries of its tracker. Each slice walks its 1,024 SLC
-set indices. For index t it reads SLC set t and SF sets t and t + 1,024 in
-back-to-back passes under one set-hazard hold, and creates a CLEAN or
-CLEAN_INV entry for every valid line in the range found there or recorded
-in those sets by a live tracker entry. A line that moves between the SLC and
-a private cache is therefore seen at its one walk. A slice reports done when
-its walk has finished and every write that was then in its write-back
-buffer or write table has its B response. Done and the interrupt follow the
-last slice.
+Maintenance runs on all four slices at once, each with its own walker
+(``lhn_maint_walk``) and the two maintenance entries of its tracker, so it
+never takes a general, eviction or back-invalidation entry. Each slice walks
+its 1,024 SLC set indices in order. For index t the walker issues two walk
+passes, one reading SLC set t with SF set t and one reading SF set
+t + 1,024, and both read under one hold of the set index. The pipeline gives
+a walk pass no table row and hands the corrected ways it read to the walker
+in P3.
+
+The hold stops the lookups of index t in the tracker. Entries of index t
+that have already looked up may still issue their completion passes, and the
+walker issues its first pass only once the tracker reports none of them
+left, so every line that such an entry was moving between the SLC and a
+private cache is recorded in one of the arrays when they are read. A dirty
+line that migrates during the walk is therefore found at its one walk. The
+walk passes themselves are muxed into the pipeline in a cycle that the
+tracker leaves idle. After three cycles without one the walker stops the
+tracker's picks for a cycle, and two cycles after each walk pass it blocks
+the picks to the pass's bank, whose P1 read would meet the walk pass's P4
+write.
+
+The two reads fill a candidate list of 48 lines (16 SLC ways and 32 SF
+ways). CLEAN keeps the dirty SLC lines and the SF lines in state O or U,
+and CLEAN_INV and FLUSH keep every valid line. One candidate a cycle is
+checked against the range and offered to the tracker, which links it as a
+CLEAN or CLEAN_INV entry behind any older entry of its line. The next index
+starts once the list is empty, while the last entries are still running.
+
+When every index has been walked and both maintenance entries are free, the
+walker marks the drain set of the memory interface, which holds every write
+table entry then valid (each line in the write-back buffer has one) and
+loses each entry as its B response is taken. The slice reports done when the
+drain set is empty. Writes that enter afterwards do not delay it, so done
+comes in bounded time under traffic. Done and the interrupt follow the last
+slice.
+
+The walk differs from the first plan in two points. That plan also made an
+entry for every line recorded by a live tracker entry of the set. Such a
+list could hold up to 64 lines per index, and the line of an entry that
+freed before the walker had read its address would be lost. Waiting for
+those entries under the hold needs no list. The plan also issued the two
+passes of an index back to back, which the set-hazard rule forbids because
+the first pass holds the set until it leaves P3. The second pass follows at
+least four cycles later, still under the hold.
 
 ========================
 Reset and initialization

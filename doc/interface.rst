@@ -1727,7 +1727,7 @@ on ``apb_hn_paddr``. The index c runs over the ten error classes of section
      - MAINT_STATUS
      - RO
      - 0x0000_0000
-     - Maintenance busy and done
+     - Maintenance busy, done, refusal and progress
    * - 0x038
      - MAINT_BASE_LO
      - RW
@@ -2032,7 +2032,8 @@ The operations are given in the following table, with the OP encoding of
 ==  ==========  =============================================================
 OP  Name        Effect on each line in the range
 ==  ==========  =============================================================
-0   CLEAN       Dirty data is written to memory. Copies stay valid.
+0   CLEAN       Dirty data is written to memory. Copies in the private caches
+                stay valid.
 1   CLEAN_INV   Dirty data is written to memory, and every copy in the SLC
                 and in the private caches is invalidated.
 2   FLUSH       CLEAN_INV of all lines. The range is ignored.
@@ -2071,6 +2072,12 @@ The fields of the maintenance registers are given in the following table.
      - RO
      - AND of SLICE_DONE. Cleared by START.
    * - MAINT_STATUS
+     - 2
+     - REFUSED
+     - RO
+     - A write of START = 1 was refused because BUSY was 1. Cleared by an
+       accepted START.
+   * - MAINT_STATUS
      - 7:4
      - SLICE_BUSY
      - RO
@@ -2080,6 +2087,12 @@ The fields of the maintenance registers are given in the following table.
      - SLICE_DONE
      - RO
      - Slice s has finished the operation. Cleared by START.
+   * - MAINT_STATUS
+     - 24:12
+     - PROGRESS
+     - RO
+     - Set indices walked, summed over the four slices (0 to 4,096).
+       Cleared by START.
    * - MAINT_BASE_LO
      - 31:6
      - BASE
@@ -2103,19 +2116,45 @@ The fields of the maintenance registers are given in the following table.
 
 The range holds the lines whose byte address A satisfies BASE <= A < LIMIT.
 The range is empty when LIMIT <= BASE, and an operation on an empty range
-finishes without touching a line. The last line of the address space
+walks no set index and touches no line. The last line of the address space
 (0xFFFF_FFFF_FFC0) can be reached only by FLUSH.
 
-A write of START = 1 sets SLICE_BUSY to 0xF, clears SLICE_DONE and DONE, and
-starts the operation with the OP value of the same write. A slice clears its
-SLICE_BUSY bit and sets its SLICE_DONE bit when its walk has finished and
-every memory write that was in its write-back buffer or write table at that
-moment has received its B response. ERR_STATUS.MAINT_DONE is set in the
-cycle in which DONE becomes 1. While BUSY is 1 the maintenance registers
-cannot be written (section 12.1), so the operation runs with the range and
-OP that were written before START. Section 8.6 gives the effect of the CLEAN
-and CLEAN_INV transactions on each line, and section 9 their ordering
-against other traffic.
+A write of START = 1 sets SLICE_BUSY to 0xF, clears SLICE_DONE, DONE,
+REFUSED and PROGRESS, and starts the operation with the OP value of the same
+write. While BUSY is 1 the maintenance registers cannot be written (section
+12.1), so the operation runs with the range and OP that were written before
+START. A write of START = 1 in that time is answered with an error and sets
+REFUSED.
+
+Each slice walks its 1,024 SLC set indices in order, 0 first. For set index
+t it reads SLC set t and SF sets t and t + 1,024, and makes one maintenance
+transaction for each line found there that lies in the range. CLEAN takes
+every dirty SLC line and every SF line in state O or U. CLEAN_INV and FLUSH
+take every valid line. A line found in both the SLC and the SF gets two
+transactions, and the second finds it clean. Section 8.6 gives the effect
+of the CLEAN and CLEAN_INV transactions on each line, and section 9 their
+ordering against other traffic.
+
+Requests to set index t wait before their lookup from the start of its walk
+until both sets have been read. Requests that had already looked up there
+finish their work on the arrays first, so a line on its way between the SLC
+and a private cache is found where it lands. Requests to the other set
+indices keep flowing.
+
+The walk uses two pipeline passes per set index. A walk pass takes an issue
+cycle that no request uses and that the pipeline's set and bank rules allow.
+A walk pass that has waited three cycles for one stops the issue of requests
+until it has gone, which takes at most three cycles. The second pass of a
+set index comes at least four cycles after the first. A slice therefore
+walks at most one set index in 11 cycles, and a slice without traffic or
+lines to clean finishes a walk of all 1,024 set indices in 11,264 to 11,364
+cycles.
+
+A slice clears its SLICE_BUSY bit and sets its SLICE_DONE bit when it has
+walked every set index, every transaction it made has finished, and every
+memory write that was in its write-back buffer or write table at that moment
+has received its B response. ERR_STATUS.MAINT_DONE is set in the cycle in
+which DONE becomes 1.
 
 ========================
 Reset and initialization
