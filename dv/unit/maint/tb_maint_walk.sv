@@ -236,7 +236,7 @@ module tb_maint_walk;
     end else begin
       last_hold_valid <= hold_valid;
       last_hold_set   <= hold_set;
-      if (hold_valid && (!last_hold_valid || (last_hold_set != hold_set))) begin
+      if (hold_valid && (!last_hold_valid || (last_hold_set != hold_set)) && (trk_load != 0)) begin
         window_left = urand(4) == 0 ? 1 + urand(12) : 0;
         window_total += window_left;
       end
@@ -372,7 +372,8 @@ module tb_maint_walk;
   endfunction
 
   task automatic run_op(input lhn_maint_op_e op, input logic [LINE_ADDR_WIDTH-1:0] base,
-                        input logic [LINE_ADDR_WIDTH-1:0] limit, input bit empty);
+                        input logic [LINE_ADDR_WIDTH-1:0] limit, input bit empty,
+                        output int cycles);
     int expected[logic [LINE_ADDR_WIDTH-1:0]];
     int start_cycle;
     expected_lines(op, base, limit, expected);
@@ -390,8 +391,9 @@ module tb_maint_walk;
     if (!busy || done) fail("not busy after the start");
     while (!done) @(negedge clk);
 
+    cycles = cycle - start_cycle;
     $display("%0s base %0h limit %0h: %0d entries in %0d cycles, %0d stall cycles", op.name(),
-             base, limit, taken_count, cycle - start_cycle, stalls);
+             base, limit, taken_count, cycles, stalls);
     if (busy) fail("busy and done together");
     if (walked != (empty ? '0 : (SLC_SET_WIDTH + 1)'(SLC_SETS))) begin
       fail($sformatf("%0d set indices walked", walked));
@@ -412,6 +414,7 @@ module tb_maint_walk;
   // ---------------------------------------------------------------------------
 
   int seed;
+  int cycles;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -429,25 +432,28 @@ module tb_maint_walk;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // Idle slice, empty arrays: the walk rate alone
+    // Idle slice, empty arrays: the walk rate alone, one set index in 11 cycles
     fill_arrays(0);
-    run_op(MAINT_FLUSH, '0, '0, 1'b0);
+    run_op(MAINT_FLUSH, '0, '0, 1'b0, cycles);
+    if ((cycles < 11 * SLC_SETS) || (cycles > 11 * SLC_SETS + 100)) begin
+      fail($sformatf("idle walk took %0d cycles", cycles));
+    end
 
     // Busy pipeline and slow entries
     fill_arrays(20);
     trk_load      = 70;
     ready_percent = 50;
-    run_op(MAINT_CLEAN, '0, '1, 1'b0);
+    run_op(MAINT_CLEAN, '0, '1, 1'b0, cycles);
     run_op(MAINT_CLEAN_INV, LINE_ADDR_WIDTH'(20 << SLC_SET_WIDTH),
-           LINE_ADDR_WIDTH'((40 << SLC_SET_WIDTH) + 300), 1'b0);
+           LINE_ADDR_WIDTH'((40 << SLC_SET_WIDTH) + 300), 1'b0, cycles);
 
     // Full pipeline
     fill_arrays(5);
     trk_load      = 100;
     ready_percent = 80;
-    run_op(MAINT_FLUSH, LINE_ADDR_WIDTH'(5), LINE_ADDR_WIDTH'(2), 1'b0);
-    run_op(MAINT_CLEAN, LINE_ADDR_WIDTH'(300), LINE_ADDR_WIDTH'(300), 1'b1);
-    run_op(MAINT_CLEAN_INV, LINE_ADDR_WIDTH'(9), LINE_ADDR_WIDTH'(3), 1'b1);
+    run_op(MAINT_FLUSH, LINE_ADDR_WIDTH'(5), LINE_ADDR_WIDTH'(2), 1'b0, cycles);
+    run_op(MAINT_CLEAN, LINE_ADDR_WIDTH'(300), LINE_ADDR_WIDTH'(300), 1'b1, cycles);
+    run_op(MAINT_CLEAN_INV, LINE_ADDR_WIDTH'(9), LINE_ADDR_WIDTH'(3), 1'b1, cycles);
 
     $display("%0d cycles of held-set window in total", window_total);
     if (errors != 0) begin
