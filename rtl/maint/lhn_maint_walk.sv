@@ -24,10 +24,10 @@ module lhn_maint_walk
     input  lhn_walk_set_t  pipe_maint_walk,
 
     // Issue hold in the tracker
-    output logic                     maint_trk_hold_valid,
-    output logic [SLC_SET_WIDTH-1:0] maint_trk_hold_set,
-    output logic                     maint_trk_stall,
-    output logic [    NUM_BANKS-1:0] maint_trk_bank_block,
+    output logic                                maint_trk_hold_valid,
+    output logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] maint_trk_hold_group,
+    output logic                                maint_trk_stall,
+    output logic [               NUM_BANKS-1:0] maint_trk_bank_block,
     input  logic                     trk_maint_window,
 
     // CLEAN and CLEAN_INV entries
@@ -50,59 +50,69 @@ module lhn_maint_walk
   // Candidate lines of one set index: SLC ways, then SF set t, then SF set t + 1,024
   localparam int unsigned Candidates = SLC_WAYS + 2 * SF_WAYS;
   localparam int unsigned SfFirst = SLC_WAYS;
+  localparam int unsigned GroupWidth = SLC_SET_WIDTH - BANK_WIDTH;
+  localparam int unsigned PassWidth = BANK_WIDTH + 1;
   localparam int unsigned WaitWidth = 2;
   localparam logic [WaitWidth-1:0] StallAfter = WaitWidth'(3);
   localparam logic [SLC_SET_WIDTH:0] LastWalked = (SLC_SET_WIDTH + 1)'(SLC_SETS);
+  localparam logic [BANK_WIDTH-1:0] LastBank = BANK_WIDTH'(NUM_BANKS - 1);
 
   typedef enum logic [3:0] {
-    WALK_IDLE      = 4'd0,
-    WALK_SETTLE    = 4'd1,
-    WALK_HOLD      = 4'd2,
-    WALK_PASS_LOW  = 4'd3,
-    WALK_PASS_HIGH = 4'd4,
-    WALK_CAPTURE   = 4'd5,
-    WALK_EMIT      = 4'd6,
-    WALK_FINISH    = 4'd7,
-    WALK_DRAIN     = 4'd8
+    WALK_IDLE    = 4'd0,
+    WALK_SETTLE  = 4'd1,
+    WALK_HOLD    = 4'd2,
+    WALK_PASS    = 4'd3,
+    WALK_CAPTURE = 4'd4,
+    WALK_EMIT    = 4'd5,
+    WALK_FINISH  = 4'd6,
+    WALK_DRAIN   = 4'd7
   } walk_state_e;
 
-  walk_state_e                                          state_q;
-  walk_state_e                                          state_d;
-  lhn_maint_op_e                                        op_q;
-  logic          [LINE_ADDR_WIDTH-1:0]                  base_q;
-  logic          [LINE_ADDR_WIDTH-1:0]                  limit_q;
-  logic          [  SLC_SET_WIDTH-1:0]                  index_q;
-  logic          [    SLC_SET_WIDTH:0]                  walked_q;
-  logic                                                 done_q;
-  logic          [      WaitWidth-1:0]                  wait_q;
-  logic          [                1:0]                  issued_q;
+  walk_state_e                                                          state_q;
+  walk_state_e                                                          state_d;
+  lhn_maint_op_e                                                        op_q;
+  logic          [LINE_ADDR_WIDTH-1:0]                                  base_q;
+  logic          [LINE_ADDR_WIDTH-1:0]                                  limit_q;
+  logic          [     GroupWidth-1:0]                                  group_q;
+  logic          [      PassWidth-1:0]                                  pass_q;
+  logic          [    SLC_SET_WIDTH:0]                                  walked_q;
+  logic                                                                 done_q;
+  logic          [      WaitWidth-1:0]                                  wait_q;
+  logic          [                1:0]                                  issued_q;
+  logic          [                1:0][     BANK_WIDTH-1:0]             issued_bank_q;
 
-  logic                                                 start;
-  logic                                                 range_empty;
-  logic                                                 invalidate;
-  logic                                                 in_pass;
-  logic                                                 pass_high;
-  logic                                                 slot_hazard;
-  logic                                                 issue;
-  logic                                                 capture_low;
-  logic                                                 capture_high;
-  logic                                                 finish_ready;
+  logic                                                                 start;
+  logic                                                                 range_empty;
+  logic                                                                 invalidate;
+  logic                                                                 in_pass;
+  logic          [  SLC_SET_WIDTH-1:0]                                  pass_set;
+  logic                                                                 slot_hazard;
+  logic                                                                 issue;
+  logic          [     BANK_WIDTH-1:0]                                  walk_bank;
+  logic                                                                 capture_low;
+  logic                                                                 capture_high;
+  logic                                                                 capture_last;
+  logic                                                                 finish_ready;
 
-  logic          [  SLC_SET_WIDTH-1:0]                  set_q;
-  logic          [       SLC_WAYS-1:0][SLC_TAG_WIDTH-1:0] slc_tag_q;
-  logic          [     2*SF_WAYS-1:0][ SF_TAG_WIDTH-1:0] sf_tag_q;
-  logic          [     Candidates-1:0]                  pending_q;
-  logic          [     Candidates-1:0]                  pending_set;
-  logic          [     Candidates-1:0]                  pending_clear;
-  logic          [       SLC_WAYS-1:0]                  keep_slc;
-  logic          [        SF_WAYS-1:0]                  keep_sf;
+  logic          [     GroupWidth-1:0]                                  list_group_q;
+  logic          [      NUM_BANKS-1:0][       SLC_WAYS-1:0][SLC_TAG_WIDTH-1:0] slc_tag_q;
+  logic          [      NUM_BANKS-1:0][      2*SF_WAYS-1:0][ SF_TAG_WIDTH-1:0] sf_tag_q;
+  logic          [      NUM_BANKS-1:0][     Candidates-1:0]             pending_q;
+  logic          [      NUM_BANKS-1:0][     Candidates-1:0]             pending_set;
+  logic          [      NUM_BANKS-1:0][     Candidates-1:0]             pending_clear;
+  logic          [      NUM_BANKS-1:0]                                  bank_pending;
+  logic                                                                 any_pending;
+  logic          [       SLC_WAYS-1:0]                                  keep_slc;
+  logic          [        SF_WAYS-1:0]                                  keep_sf;
 
-  logic          [     Candidates-1:0]                  pick;
-  logic          [LINE_ADDR_WIDTH-1:0]                  pick_line;
-  logic                                                 pick_in_range;
-  logic                                                 request_advance;
-  logic                                                 request_valid_q;
-  logic          [LINE_ADDR_WIDTH-1:0]                  request_line_q;
+  logic          [      NUM_BANKS-1:0]                                  pick_bank;
+  logic          [     BANK_WIDTH-1:0]                                  pick_bank_index;
+  logic          [     Candidates-1:0]                                  pick;
+  logic          [LINE_ADDR_WIDTH-1:0]                                  pick_line;
+  logic                                                                 pick_in_range;
+  logic                                                                 request_advance;
+  logic                                                                 request_valid_q;
+  logic          [LINE_ADDR_WIDTH-1:0]                                  request_line_q;
 
   // ---------------------------------------------------------------------------
   // Operation
@@ -129,11 +139,15 @@ module lhn_maint_walk
   // Walk state
   // ---------------------------------------------------------------------------
 
-  assign in_pass      = (state_q == WALK_PASS_LOW) || (state_q == WALK_PASS_HIGH);
-  assign pass_high    = (state_q == WALK_PASS_HIGH);
+  // A group is four set indices, one per bank, walked under one hold: the
+  // four first passes, then the four second passes
+  assign in_pass      = (state_q == WALK_PASS);
+  assign walk_bank    = bank_of(pipe_maint_walk.line_addr);
   assign capture_low  = pipe_maint_walk_valid && !pipe_maint_walk.line_addr[SLC_SET_WIDTH];
   assign capture_high = pipe_maint_walk_valid && pipe_maint_walk.line_addr[SLC_SET_WIDTH];
-  assign finish_ready = !request_valid_q && (pending_q == '0) && trk_maint_idle;
+  assign capture_last = capture_high && (walk_bank == LastBank);
+  assign any_pending  = |bank_pending;
+  assign finish_ready = !request_valid_q && !any_pending && trk_maint_idle;
 
   always_comb begin
     state_d = state_q;
@@ -143,32 +157,27 @@ module lhn_maint_walk
           state_d = range_empty ? WALK_FINISH : WALK_SETTLE;
         end
       end
-      // The window report of the held set arrives one cycle after the hold
+      // The window report of the held group arrives one cycle after the hold
       WALK_SETTLE: begin
         state_d = WALK_HOLD;
       end
       WALK_HOLD: begin
         if (!trk_maint_window) begin
-          state_d = WALK_PASS_LOW;
+          state_d = WALK_PASS;
         end
       end
-      WALK_PASS_LOW: begin
-        if (issue) begin
-          state_d = WALK_PASS_HIGH;
-        end
-      end
-      WALK_PASS_HIGH: begin
-        if (issue) begin
+      WALK_PASS: begin
+        if (issue && (pass_q == '1)) begin
           state_d = WALK_CAPTURE;
         end
       end
       WALK_CAPTURE: begin
-        if (capture_high) begin
+        if (capture_last) begin
           state_d = WALK_EMIT;
         end
       end
       WALK_EMIT: begin
-        if (pending_q == '0) begin
+        if (!any_pending) begin
           state_d = (walked_q == LastWalked) ? WALK_FINISH : WALK_SETTLE;
         end
       end
@@ -191,18 +200,22 @@ module lhn_maint_walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q  <= WALK_IDLE;
-      index_q  <= '0;
+      group_q  <= '0;
+      pass_q   <= '0;
       walked_q <= '0;
       done_q   <= 1'b0;
     end else begin
       state_q <= state_d;
+      if (issue) begin
+        pass_q <= pass_q + 1'b1;
+      end
       if (start) begin
-        index_q  <= '0;
+        group_q  <= '0;
         walked_q <= '0;
         done_q   <= 1'b0;
-      end else if ((state_q == WALK_CAPTURE) && capture_high) begin
-        index_q  <= index_q + 1'b1;
-        walked_q <= walked_q + 1'b1;
+      end else if ((state_q == WALK_CAPTURE) && capture_last) begin
+        group_q  <= group_q + 1'b1;
+        walked_q <= walked_q + (SLC_SET_WIDTH + 1)'(NUM_BANKS);
       end else if ((state_q == WALK_DRAIN) && mem_maint_drained) begin
         done_q <= 1'b1;
       end
@@ -213,22 +226,25 @@ module lhn_maint_walk
   // Issue hold
   // ---------------------------------------------------------------------------
 
-  // Lookups of the held set wait from the settle cycle until both walk passes
-  // have read it. Completion passes of the set still go, so that every entry
-  // that has looked up there can record its line before the walk reads.
+  // Lookups of the held group wait from the settle cycle until every walk
+  // pass has read its set. Completion passes of the group still go, so that
+  // every entry that has looked up there can record its line before the walk
+  // reads.
   assign maint_trk_hold_valid = (state_q == WALK_SETTLE) || (state_q == WALK_HOLD) || in_pass ||
                                 (state_q == WALK_CAPTURE);
-  assign maint_trk_hold_set = index_q;
+  assign maint_trk_hold_group = group_q;
 
   // ---------------------------------------------------------------------------
   // Walk passes
   // ---------------------------------------------------------------------------
 
+  assign pass_set = {group_q, pass_q[BANK_WIDTH-1:0]};
+
   // The same rules as for a tracker pass, and the issue cycle must be idle
   always_comb begin
-    slot_hazard = pipe_maint_busy.bank_block[bank_of(LINE_ADDR_WIDTH'(index_q))];
+    slot_hazard = pipe_maint_busy.bank_block[pass_q[BANK_WIDTH-1:0]];
     for (int slot = 0; slot < PIPE_BUSY_SLOTS; slot++) begin
-      if (pipe_maint_busy.set_valid[slot] && (pipe_maint_busy.set[slot] == index_q)) begin
+      if (pipe_maint_busy.set_valid[slot] && (pipe_maint_busy.set[slot] == pass_set)) begin
         slot_hazard = 1'b1;
       end
     end
@@ -240,19 +256,22 @@ module lhn_maint_walk
     maint_pipe_pass           = '0;
     maint_pipe_pass.kind      = PASS_WALK;
     maint_pipe_pass.opcode    = invalidate ? OP_CLEAN_INV : OP_CLEAN;
-    maint_pipe_pass.line_addr = LINE_ADDR_WIDTH'({pass_high, index_q});
+    maint_pipe_pass.line_addr = LINE_ADDR_WIDTH'({pass_q[BANK_WIDTH], pass_set});
   end
 
   assign maint_pipe_pass_valid = issue;
 
   // A pass that has waited StallAfter cycles for an idle issue cycle stops the
-  // tracker's issue for one cycle to make one
+  // tracker's issue until it goes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_q   <= '0;
-      issued_q <= '0;
+      wait_q        <= '0;
+      issued_q      <= '0;
+      issued_bank_q <= '0;
     end else begin
-      issued_q <= {issued_q[0], issue};
+      issued_q         <= {issued_q[0], issue};
+      issued_bank_q[0] <= pass_q[BANK_WIDTH-1:0];
+      issued_bank_q[1] <= issued_bank_q[0];
       if (!in_pass || issue) begin
         wait_q <= '0;
       end else if (wait_q != StallAfter) begin
@@ -263,11 +282,10 @@ module lhn_maint_walk
 
   assign maint_trk_stall = in_pass && (wait_q == StallAfter) && !issue;
 
-  // A pass issued now meets the walk pass's P4 write with its P1 read when
-  // it is picked two cycles after the walk pass, so its bank is blocked then.
-  // The walk pass writes only when it finds an uncorrectable way.
-  assign maint_trk_bank_block = issued_q[1] ? (NUM_BANKS'(1) << bank_of(LINE_ADDR_WIDTH'(index_q))) :
-                                '0;
+  // A pass picked two cycles after a walk pass would meet the walk pass's P4
+  // write with its P1 read, so that bank is blocked then. The walk pass
+  // writes only when it finds an uncorrectable way.
+  assign maint_trk_bank_block = issued_q[1] ? (NUM_BANKS'(1) << issued_bank_q[1]) : '0;
 
   // ---------------------------------------------------------------------------
   // Candidate lines
@@ -289,27 +307,27 @@ module lhn_maint_walk
   always_comb begin
     pending_set = '0;
     if (capture_low) begin
-      pending_set[SLC_WAYS-1:0]         = keep_slc;
-      pending_set[SfFirst+:SF_WAYS]     = keep_sf;
+      pending_set[walk_bank][SLC_WAYS-1:0]     = keep_slc;
+      pending_set[walk_bank][SfFirst+:SF_WAYS] = keep_sf;
     end
     if (capture_high) begin
-      pending_set[SfFirst+SF_WAYS+:SF_WAYS] = keep_sf;
+      pending_set[walk_bank][SfFirst+SF_WAYS+:SF_WAYS] = keep_sf;
     end
   end
 
   always_ff @(posedge clk) begin
     if (capture_low) begin
-      set_q <= slc_set_of(pipe_maint_walk.line_addr);
+      list_group_q <= pipe_maint_walk.line_addr[SLC_SET_WIDTH-1:BANK_WIDTH];
       for (int way = 0; way < SLC_WAYS; way++) begin
-        slc_tag_q[way] <= pipe_maint_walk.slc_tag[way].tag;
+        slc_tag_q[walk_bank][way] <= pipe_maint_walk.slc_tag[way].tag;
       end
       for (int way = 0; way < SF_WAYS; way++) begin
-        sf_tag_q[way] <= pipe_maint_walk.sf_entry[way].tag;
+        sf_tag_q[walk_bank][way] <= pipe_maint_walk.sf_entry[way].tag;
       end
     end
     if (capture_high) begin
       for (int way = 0; way < SF_WAYS; way++) begin
-        sf_tag_q[SF_WAYS+way] <= pipe_maint_walk.sf_entry[way].tag;
+        sf_tag_q[walk_bank][SF_WAYS+way] <= pipe_maint_walk.sf_entry[way].tag;
       end
     end
   end
@@ -318,7 +336,9 @@ module lhn_maint_walk
     if (!rst_n) begin
       pending_q <= '0;
     end else begin
-      pending_q <= (pending_q & ~pending_clear) | pending_set;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        pending_q[bank] <= (pending_q[bank] & ~pending_clear[bank]) | pending_set[bank];
+      end
     end
   end
 
@@ -326,38 +346,63 @@ module lhn_maint_walk
   // Entry requests
   // ---------------------------------------------------------------------------
 
-  // One candidate a cycle: the lowest pending one is range-checked here and
-  // registered for the tracker, or dropped when it lies outside the range
-  assign pick = pending_q & (~pending_q + 1'b1);
+  // One candidate a cycle: the lowest pending one of the lowest bank is
+  // range-checked here and registered for the tracker, or dropped when it
+  // lies outside the range
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_pending[bank] = |pending_q[bank];
+    end
+  end
+
+  assign pick_bank = bank_pending & (~bank_pending + 1'b1);
+
+  always_comb begin
+    pick_bank_index = '0;
+    pick            = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (pick_bank[bank]) begin
+        pick_bank_index = pick_bank_index | BANK_WIDTH'(bank);
+        pick            = pick | (pending_q[bank] & (~pending_q[bank] + 1'b1));
+      end
+    end
+  end
 
   always_comb begin
     pick_line = '0;
     for (int way = 0; way < SLC_WAYS; way++) begin
       if (pick[way]) begin
-        pick_line = pick_line | {slc_tag_q[way], set_q};
+        pick_line = pick_line | {slc_tag_q[pick_bank_index][way], list_group_q, pick_bank_index};
       end
     end
     for (int way = 0; way < 2 * SF_WAYS; way++) begin
       if (pick[SfFirst+way]) begin
-        pick_line = pick_line | {sf_tag_q[way], (way >= SF_WAYS) ? 1'b1 : 1'b0, set_q};
+        pick_line = pick_line | {sf_tag_q[pick_bank_index][way], (way >= SF_WAYS) ? 1'b1 : 1'b0,
+                                 list_group_q, pick_bank_index};
       end
     end
   end
 
   assign pick_in_range = (op_q == MAINT_FLUSH) || ((pick_line >= base_q) && (pick_line < limit_q));
   assign request_advance = !request_valid_q || trk_maint_req_ready;
-  assign pending_clear = request_advance ? pick : '0;
+
+  always_comb begin
+    pending_clear = '0;
+    if (request_advance) begin
+      pending_clear[pick_bank_index] = pick;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_valid_q <= 1'b0;
     end else if (request_advance) begin
-      request_valid_q <= (pending_q != '0) && pick_in_range;
+      request_valid_q <= any_pending && pick_in_range;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (request_advance && (pending_q != '0)) begin
+    if (request_advance && any_pending) begin
       request_line_q <= pick_line;
     end
   end

@@ -12,11 +12,11 @@ module lhn_maint_walk_chk
     input logic                       trk_pipe_pass_valid,
     input logic                       maint_pipe_pass_valid,
     input lhn_pass_kind_e             maint_pass_kind,
-    input logic [LINE_ADDR_WIDTH-1:0] maint_pass_line,
+    input logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] maint_pass_group,
     input logic                       pipe_maint_walk_valid,
-    input logic [LINE_ADDR_WIDTH-1:0] walk_line,
+    input logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] walk_group,
     input logic                       maint_trk_hold_valid,
-    input logic [  SLC_SET_WIDTH-1:0] maint_trk_hold_set,
+    input logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] maint_trk_hold_group,
     input logic                       maint_trk_req_valid,
     input logic [LINE_ADDR_WIDTH-1:0] maint_trk_req_line,
     input logic                       trk_maint_req_ready,
@@ -76,12 +76,12 @@ module lhn_maint_walk_chk
 
   a_pass_held :
   assert property (maint_pipe_pass_valid |-> maint_trk_hold_valid &&
-                   (slc_set_of(maint_pass_line) == maint_trk_hold_set))
+                   (maint_pass_group == maint_trk_hold_group))
   else $error("lhn_maint_walk issued a walk pass outside its hold");
 
   a_walk_set_held :
   assert property (pipe_maint_walk_valid |-> maint_trk_hold_valid &&
-                   (slc_set_of(walk_line) == maint_trk_hold_set))
+                   (walk_group == maint_trk_hold_group))
   else $error("lhn_maint_walk received a set it does not hold");
 
   // ---------------------------------------------------------------------------
@@ -111,11 +111,11 @@ bind lhn_maint_walk lhn_maint_walk_chk u_lhn_maint_walk_chk (
     .trk_pipe_pass_valid  (trk_pipe_pass_valid),
     .maint_pipe_pass_valid(maint_pipe_pass_valid),
     .maint_pass_kind      (maint_pipe_pass.kind),
-    .maint_pass_line      (maint_pipe_pass.line_addr),
+    .maint_pass_group     (maint_pipe_pass.line_addr[SLC_SET_WIDTH-1:BANK_WIDTH]),
     .pipe_maint_walk_valid(pipe_maint_walk_valid),
-    .walk_line            (pipe_maint_walk.line_addr),
+    .walk_group           (pipe_maint_walk.line_addr[SLC_SET_WIDTH-1:BANK_WIDTH]),
     .maint_trk_hold_valid (maint_trk_hold_valid),
-    .maint_trk_hold_set   (maint_trk_hold_set),
+    .maint_trk_hold_group (maint_trk_hold_group),
     .maint_trk_req_valid  (maint_trk_req_valid),
     .maint_trk_req_line   (maint_trk_req_line),
     .trk_maint_req_ready  (trk_maint_req_ready),

@@ -143,7 +143,7 @@ module lhn_slice
   logic                       trk_maint_req_ready;
   logic                       trk_maint_idle;
   logic                       maint_trk_hold_valid;
-  logic [SLC_SET_WIDTH-1:0]   maint_trk_hold_set;
+  logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] maint_trk_hold_group;
   logic                       maint_trk_stall;
   logic [NUM_BANKS-1:0]       maint_trk_bank_block;
   logic                       trk_maint_window;
@@ -221,7 +221,7 @@ module lhn_slice
     .trk_maint_req_ready   (trk_maint_req_ready),
     .trk_maint_idle        (trk_maint_idle),
     .maint_trk_hold_valid  (maint_trk_hold_valid),
-    .maint_trk_hold_set    (maint_trk_hold_set),
+    .maint_trk_hold_group  (maint_trk_hold_group),
     .maint_trk_stall       (maint_trk_stall),
     .maint_trk_bank_block  (maint_trk_bank_block),
     .trk_maint_window      (trk_maint_window),
@@ -277,7 +277,7 @@ module lhn_slice
     .pipe_maint_walk_valid (pipe_maint_walk_valid),
     .pipe_maint_walk       (pipe_maint_walk),
     .maint_trk_hold_valid  (maint_trk_hold_valid),
-    .maint_trk_hold_set    (maint_trk_hold_set),
+    .maint_trk_hold_group  (maint_trk_hold_group),
     .maint_trk_stall       (maint_trk_stall),
     .maint_trk_bank_block  (maint_trk_bank_block),
     .trk_maint_window      (trk_maint_window),

@@ -28,7 +28,7 @@ module lhn_trk_alloc
     output logic                       trk_maint_req_ready,
     output logic                       trk_maint_idle,
     input  logic                       maint_trk_hold_valid,
-    input  logic [  SLC_SET_WIDTH-1:0] maint_trk_hold_set,
+    input  logic [  SLC_SET_WIDTH-BANK_WIDTH-1:0] maint_trk_hold_group,
     input  logic                       maint_trk_stall,
     input  logic [      NUM_BANKS-1:0] maint_trk_bank_block,
     output logic                       trk_maint_window,
@@ -486,12 +486,14 @@ module lhn_trk_alloc
   assign trk_maint_req_ready = (link_source == LINK_MAINT);
   assign trk_maint_idle      = (free_maint == MaintPool);
 
-  // The walker holds lookups of one set and may stop or bank-block every pick
+  // The walker holds lookups of one group of four set indices, one per bank,
+  // and may stop or bank-block every pick
   // for a cycle to make room for its own passes
   always_comb begin
     for (int index = 0; index < NUM_ENTRIES; index++) begin
       hold_match[index]   = maint_trk_hold_valid &&
-                            (slc_set_of(entry_view[index].req.line_addr) == maint_trk_hold_set);
+                            (entry_view[index].req.line_addr[SLC_SET_WIDTH-1:BANK_WIDTH] ==
+                             maint_trk_hold_group);
       window_match[index] = hold_match[index] && (entry_view[index].looked_up ||
                                                   (entry_view[index].phase == PHASE_PASS));
       maint_block[index]  = maint_trk_stall ||
@@ -501,7 +503,8 @@ module lhn_trk_alloc
   end
 
   assign maint_new_block = maint_trk_stall || maint_trk_bank_block[bank_of(link_line)] ||
-                           (maint_trk_hold_valid && (slc_set_of(link_line) == maint_trk_hold_set));
+                           (maint_trk_hold_valid &&
+                            (link_line[SLC_SET_WIDTH-1:BANK_WIDTH] == maint_trk_hold_group));
 
   // Entries of the held set that have looked up or have a pass in flight
   always_ff @(posedge clk or negedge rst_n) begin
