@@ -406,30 +406,33 @@ is lost.
 Maintenance runs on all four slices at once, each with its own walker
 (``lhn_maint_walk``) and the two maintenance entries of its tracker, so it
 never takes a general, eviction or back-invalidation entry. Each slice walks
-its 1,024 SLC set indices in order. For index t the walker issues two walk
-passes, one reading SLC set t with SF set t and one reading SF set
-t + 1,024, and both read under one hold of the set index. The pipeline gives
-a walk pass no table row and hands the corrected ways it read to the walker
-in P3.
+its 1,024 SLC set indices in 256 groups of four, one index per bank, under
+one hold per group. For index t the walker issues two walk passes, one
+reading SLC set t with SF set t and one reading SF set t + 1,024. The four
+first passes of a group go before its four second passes, so each second
+pass finds its set already out of the hazard stages and the group takes 14
+cycles on an idle slice. The pipeline gives a walk pass no table row and
+hands the corrected ways it read to the walker in P3.
 
-The hold stops the lookups of index t in the tracker. Entries of index t
-that have already looked up may still issue their completion passes, and the
-walker issues its first pass only once the tracker reports none of them
+The hold stops the lookups of the group in the tracker. Entries of the group
+that have already looked up may still issue their completion passes, and
+the walker issues its first pass only once the tracker reports none of them
 left, so every line that such an entry was moving between the SLC and a
 private cache is recorded in one of the arrays when they are read. A dirty
 line that migrates during the walk is therefore found at its one walk. The
 walk passes themselves are muxed into the pipeline in a cycle that the
 tracker leaves idle. After three cycles without one the walker stops the
-tracker's picks for a cycle, and two cycles after each walk pass it blocks
-the picks to the pass's bank, whose P1 read would meet the walk pass's P4
-write.
+tracker's picks until its pass has gone, and two cycles after each walk pass
+it blocks the picks to the pass's bank, whose P1 read would meet the walk
+pass's P4 write.
 
-The two reads fill a candidate list of 48 lines (16 SLC ways and 32 SF
-ways). CLEAN keeps the dirty SLC lines and the SF lines in state O or U,
-and CLEAN_INV and FLUSH keep every valid line. One candidate a cycle is
-checked against the range and offered to the tracker, which links it as a
-CLEAN or CLEAN_INV entry behind any older entry of its line. The next index
-starts once the list is empty, while the last entries are still running.
+The two reads of an index fill its candidate list of 48 lines (16 SLC ways
+and 32 SF ways), one list per bank. CLEAN keeps the dirty SLC lines and the
+SF lines in state O or U, and CLEAN_INV and FLUSH keep every valid line. One
+candidate a cycle is checked against the range and offered to the tracker,
+which links it as a CLEAN or CLEAN_INV entry behind any older entry of its
+line. The next group starts once the lists are empty, while the last
+entries are still running.
 
 When every index has been walked and both maintenance entries are free, the
 walker marks the drain set of the memory interface, which holds every write
@@ -445,8 +448,8 @@ list could hold up to 64 lines per index, and the line of an entry that
 freed before the walker had read its address would be lost. Waiting for
 those entries under the hold needs no list. The plan also issued the two
 passes of an index back to back, which the set-hazard rule forbids because
-the first pass holds the set until it leaves P3. The second pass follows at
-least four cycles later, still under the hold.
+the first pass holds the set until it leaves P3. Walking four indices of
+different banks together fills those cycles with the other first passes.
 
 ========================
 Reset and initialization

@@ -2126,29 +2126,29 @@ write. While BUSY is 1 the maintenance registers cannot be written (section
 START. A write of START = 1 in that time is answered with an error and sets
 REFUSED.
 
-Each slice walks its 1,024 SLC set indices in order, 0 first. For set index
-t it reads SLC set t and SF sets t and t + 1,024, and makes one maintenance
+Each slice walks its 1,024 SLC set indices in groups of four consecutive
+indices, one in each bank, starting with indices 0 to 3. For set index t it
+reads SLC set t and SF sets t and t + 1,024, and makes one maintenance
 transaction for each line found there that lies in the range. CLEAN takes
 every dirty SLC line and every SF line in state O or U. CLEAN_INV and FLUSH
 take every valid line. A line found in both the SLC and the SF gets two
-transactions, and the second finds it clean. Section 8.6 gives the effect
-of the CLEAN and CLEAN_INV transactions on each line, and section 9 their
-ordering against other traffic.
+transactions, and the second finds nothing left to do. Section 8.6 gives the
+effect of the CLEAN and CLEAN_INV transactions on each line, and section 9
+their ordering against other traffic.
 
-Requests to set index t wait before their lookup from the start of its walk
-until both sets have been read. Requests that had already looked up there
-finish their work on the arrays first, so a line on its way between the SLC
-and a private cache is found where it lands. Requests to the other set
-indices keep flowing.
+Requests to the set indices of a group wait before their lookup from the
+start of the group's walk until its sets have been read. The sets are read
+only once every request that had already looked up in the group has
+finished, so a line on its way between the SLC and a private cache is found
+where it lands. Requests to the other set indices keep flowing.
 
-The walk uses two pipeline passes per set index. A walk pass takes an issue
-cycle that no request uses and that the pipeline's set and bank rules allow.
-A walk pass that has waited three cycles for one stops the issue of requests
-until it has gone, which takes at most three cycles. The second pass of a
-set index comes at least four cycles after the first. A slice therefore
-walks at most one set index in 11 cycles, and a slice without traffic or
-lines to clean finishes a walk of all 1,024 set indices in 11,264 to 11,364
-cycles.
+The walk uses two pipeline passes per set index, the four first passes of a
+group followed by its four second passes. A walk pass takes an issue cycle
+that no request uses and that the pipeline's set and bank rules allow. A
+walk pass that has waited three cycles for one stops the issue of requests
+until it has gone, which takes at most three cycles. A slice therefore walks
+at most four set indices in 14 cycles, and a slice without traffic or lines
+to clean finishes a walk of all 1,024 set indices in 3,584 to 3,684 cycles.
 
 A slice clears its SLICE_BUSY bit and sets its SLICE_DONE bit when it has
 walked every set index, every transaction it made has finished, and every
