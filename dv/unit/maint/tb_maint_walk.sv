@@ -28,7 +28,7 @@ module tb_maint_walk;
   logic                       walk_set_valid;
   lhn_walk_set_t              walk_set;
   logic                       hold_valid;
-  logic [  SLC_SET_WIDTH-1:0] hold_set;
+  logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] hold_group;
   logic                       stall;
   logic [      NUM_BANKS-1:0] bank_block;
   logic                       window;
@@ -59,7 +59,7 @@ module tb_maint_walk;
       .pipe_maint_walk_valid(walk_set_valid),
       .pipe_maint_walk      (walk_set),
       .maint_trk_hold_valid (hold_valid),
-      .maint_trk_hold_set   (hold_set),
+      .maint_trk_hold_group (hold_group),
       .maint_trk_stall      (stall),
       .maint_trk_bank_block (bank_block),
       .trk_maint_window     (window),
@@ -200,7 +200,7 @@ module tb_maint_walk;
   int window_left;
   int window_total;
   int stalls;
-  logic [SLC_SET_WIDTH-1:0] last_hold_set;
+  logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] last_hold_group;
   logic last_hold_valid;
 
   // A pick in cycle c is on the pass register in c + 1. The pick avoids the
@@ -214,7 +214,7 @@ module tb_maint_walk;
       logic                       pick;
       line = LINE_ADDR_WIDTH'(urand(1 << 20));
       pick = (urand(100) < trk_load) && !stall && !bank_block[bank_of(line)];
-      if (hold_valid && (slc_set_of(line) == hold_set)) pick = 1'b0;
+      if (hold_valid && (line[SLC_SET_WIDTH-1:BANK_WIDTH] == hold_group)) pick = 1'b0;
       if (stage_valid[1] && (slc_set_of(stage_line[1]) == slc_set_of(line))) pick = 1'b0;
       if (stage_valid[2] && (slc_set_of(stage_line[2]) == slc_set_of(line))) pick = 1'b0;
       if (trk_pass_valid && (slc_set_of(trk_pass_line) == slc_set_of(line))) pick = 1'b0;
@@ -226,17 +226,17 @@ module tb_maint_walk;
     end
   end
 
-  // Entries of the held set keep the window open for a few cycles after each hold
+  // Entries of the held group keep the window open for a few cycles after each hold
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window          <= 1'b0;
       window_left     <= 0;
       last_hold_valid <= 1'b0;
-      last_hold_set   <= '0;
+      last_hold_group <= '0;
     end else begin
       last_hold_valid <= hold_valid;
-      last_hold_set   <= hold_set;
-      if (hold_valid && (!last_hold_valid || (last_hold_set != hold_set)) && (trk_load != 0)) begin
+      last_hold_group <= hold_group;
+      if (hold_valid && (!last_hold_valid || (last_hold_group != hold_group)) && (trk_load != 0)) begin
         window_left = urand(4) == 0 ? 1 + urand(12) : 0;
         window_total += window_left;
       end
@@ -246,8 +246,8 @@ module tb_maint_walk;
   end
 
   always @(posedge clk) begin
-    if (rst_n && walk_pass_valid && !walk_pass.line_addr[SLC_SET_WIDTH] && window) begin
-      fail("walk pass issued while the held set has entries in flight");
+    if (rst_n && walk_pass_valid && window) begin
+      fail("walk pass issued while the held group has entries in flight");
     end
   end
 
@@ -432,10 +432,10 @@ module tb_maint_walk;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // Idle slice, empty arrays: the walk rate alone, one set index in 11 cycles
+    // Idle slice, empty arrays: the walk rate alone, four set indices in 14 cycles
     fill_arrays(0);
     run_op(MAINT_FLUSH, '0, '0, 1'b0, cycles);
-    if ((cycles < 11 * SLC_SETS) || (cycles > 11 * SLC_SETS + 100)) begin
+    if ((cycles < 14 * SLC_SETS / 4) || (cycles > 14 * SLC_SETS / 4 + 100)) begin
       fail($sformatf("idle walk took %0d cycles", cycles));
     end
 

@@ -252,7 +252,7 @@ module tb_tracker;
       .trk_maint_req_ready  (maint_ready),
       .trk_maint_idle       (maint_idle),
       .maint_trk_hold_valid (1'b0),
-      .maint_trk_hold_set   ('0),
+      .maint_trk_hold_group ('0),
       .maint_trk_stall      (1'b0),
       .maint_trk_bank_block ('0),
       .trk_maint_window     (unused_maint_window),
