@@ -30,6 +30,12 @@ class lhn_ref_home;
   // Distinct lines filled into each SLC set, keyed by slice and set
   bit           slc_filled[int][lhn_laddr_t];
 
+  // Maintenance walk in progress
+  bit           walk_open;
+  lhn_laddr_t   walk_base;
+  lhn_laddr_t   walk_limit;
+  bit           walk_all;
+
   // Lines with an SF entry, keyed by slice and SF set
   bit           sf_lines[int][lhn_laddr_t];
 
@@ -130,12 +136,14 @@ class lhn_ref_home;
     return slc_filled[key].num() <= SLC_WAYS;
   endfunction
 
+  // A copy filled while a walk runs may be cleaned or dropped by the walk
+  // unseen (rows C1 and I1), so it is not sure until the walk has finished
   function void slc_fill(lhn_ref_line rec, lhn_slc_e state);
     int key;
     key = slc_key(rec.line);
     slc_filled[key][rec.line] = 1'b1;
     rec.view.slc      = state;
-    rec.view.slc_sure = 1'b1;
+    rec.view.slc_sure = !walk_covers(rec.line);
   endfunction
 
   function void slc_drop(lhn_ref_line rec);
@@ -143,11 +151,25 @@ class lhn_ref_home;
     rec.view.slc_sure = 1'b1;
   endfunction
 
-  // Maintenance walks lines unseen, so SLC presence in its range is unknown
+  // Maintenance walks lines unseen, so SLC presence in its range is unknown.
+  // The touch at a walk's start opens the walk, and the touch with the same
+  // range after its done closes it.
   function void maint_touch(lhn_laddr_t base, lhn_laddr_t limit, bit all);
     foreach (lines[a]) begin
       if (all || (a >= base && a < limit)) lines[a].view.slc_sure = 1'b0;
     end
+    if (walk_open && walk_base == base && walk_limit == limit && walk_all == all) begin
+      walk_open = 1'b0;
+    end else begin
+      walk_open  = 1'b1;
+      walk_base  = base;
+      walk_limit = limit;
+      walk_all   = all;
+    end
+  endfunction
+
+  function bit walk_covers(lhn_laddr_t line);
+    return walk_open && (walk_all || (line >= walk_base && line < walk_limit));
   endfunction
 
   // ---------------------------------------------------------------------------
