@@ -134,7 +134,7 @@ module lhn_cfg_ras
   logic                                                                    maint_busy;
   logic                                                                    busy_start_q;
   logic                                                                    maint_refused_q;
-  logic           [                    NUM_SLICES-1:0][SLC_SET_WIDTH:0]    maint_walked_q;
+  logic           [                    NUM_SLICES-1:0][   SLC_SET_WIDTH:0] maint_walked_q;
   logic           [                 ProgressWidth-1:0]                     maint_progress;
   logic           [APB_DATA_WIDTH-1:LINE_OFFSET_WIDTH]                     base_lo_q;
   logic           [       PA_WIDTH-APB_DATA_WIDTH-1:0]                     base_hi_q;
@@ -367,8 +367,8 @@ module lhn_cfg_ras
       maint_walked_q  <= '0;
     end else begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        init_done_q[slice]  <= slc_cfg_status[slice].init_done;
-        inj_done_q[slice]   <= slc_cfg_status[slice].inj_done;
+        init_done_q[slice] <= slc_cfg_status[slice].init_done;
+        inj_done_q[slice] <= slc_cfg_status[slice].inj_done;
         maint_busy_q[slice] <= slc_cfg_status[slice].maint_busy;
         maint_done_q[slice] <= slc_cfg_status[slice].maint_done;
         maint_walked_q[slice] <= slc_cfg_status[slice].maint_walked;

@@ -28,7 +28,7 @@ module lhn_maint_walk
     output logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] maint_trk_hold_group,
     output logic                                maint_trk_stall,
     output logic [               NUM_BANKS-1:0] maint_trk_bank_block,
-    input  logic                     trk_maint_window,
+    input  logic                                trk_maint_window,
 
     // CLEAN and CLEAN_INV entries
     output logic                       maint_trk_req_valid,
@@ -68,51 +68,51 @@ module lhn_maint_walk
     WALK_DRAIN   = 4'd7
   } walk_state_e;
 
-  walk_state_e                                                          state_q;
-  walk_state_e                                                          state_d;
-  lhn_maint_op_e                                                        op_q;
-  logic          [LINE_ADDR_WIDTH-1:0]                                  base_q;
-  logic          [LINE_ADDR_WIDTH-1:0]                                  limit_q;
-  logic          [     GroupWidth-1:0]                                  group_q;
-  logic          [      PassWidth-1:0]                                  pass_q;
-  logic          [    SLC_SET_WIDTH:0]                                  walked_q;
-  logic                                                                 done_q;
-  logic          [      WaitWidth-1:0]                                  wait_q;
-  logic          [                1:0]                                  issued_q;
-  logic          [                1:0][     BANK_WIDTH-1:0]             issued_bank_q;
+  walk_state_e                                                            state_q;
+  walk_state_e                                                            state_d;
+  lhn_maint_op_e                                                          op_q;
+  logic          [LINE_ADDR_WIDTH-1:0]                                    base_q;
+  logic          [LINE_ADDR_WIDTH-1:0]                                    limit_q;
+  logic          [     GroupWidth-1:0]                                    group_q;
+  logic          [      PassWidth-1:0]                                    pass_q;
+  logic          [    SLC_SET_WIDTH:0]                                    walked_q;
+  logic                                                                   done_q;
+  logic          [      WaitWidth-1:0]                                    wait_q;
+  logic          [                1:0]                                    issued_q;
+  logic          [                1:0][BANK_WIDTH-1:0]                    issued_bank_q;
 
-  logic                                                                 start;
-  logic                                                                 range_empty;
-  logic                                                                 invalidate;
-  logic                                                                 in_pass;
-  logic          [  SLC_SET_WIDTH-1:0]                                  pass_set;
-  logic                                                                 slot_hazard;
-  logic                                                                 issue;
-  logic          [     BANK_WIDTH-1:0]                                  walk_bank;
-  logic                                                                 capture_low;
-  logic                                                                 capture_high;
-  logic                                                                 capture_last;
-  logic                                                                 finish_ready;
+  logic                                                                   start;
+  logic                                                                   range_empty;
+  logic                                                                   invalidate;
+  logic                                                                   in_pass;
+  logic          [  SLC_SET_WIDTH-1:0]                                    pass_set;
+  logic                                                                   slot_hazard;
+  logic                                                                   issue;
+  logic          [     BANK_WIDTH-1:0]                                    walk_bank;
+  logic                                                                   capture_low;
+  logic                                                                   capture_high;
+  logic                                                                   capture_last;
+  logic                                                                   finish_ready;
 
-  logic          [     GroupWidth-1:0]                                  list_group_q;
-  logic          [      NUM_BANKS-1:0][       SLC_WAYS-1:0][SLC_TAG_WIDTH-1:0] slc_tag_q;
-  logic          [      NUM_BANKS-1:0][      2*SF_WAYS-1:0][ SF_TAG_WIDTH-1:0] sf_tag_q;
-  logic          [      NUM_BANKS-1:0][     Candidates-1:0]             pending_q;
-  logic          [      NUM_BANKS-1:0][     Candidates-1:0]             pending_set;
-  logic          [      NUM_BANKS-1:0][     Candidates-1:0]             pending_clear;
-  logic          [      NUM_BANKS-1:0]                                  bank_pending;
-  logic                                                                 any_pending;
-  logic          [       SLC_WAYS-1:0]                                  keep_slc;
-  logic          [        SF_WAYS-1:0]                                  keep_sf;
+  logic          [     GroupWidth-1:0]                                    list_group_q;
+  logic          [      NUM_BANKS-1:0][  SLC_WAYS-1:0][SLC_TAG_WIDTH-1:0] slc_tag_q;
+  logic          [      NUM_BANKS-1:0][ 2*SF_WAYS-1:0][ SF_TAG_WIDTH-1:0] sf_tag_q;
+  logic          [      NUM_BANKS-1:0][Candidates-1:0]                    pending_q;
+  logic          [      NUM_BANKS-1:0][Candidates-1:0]                    pending_set;
+  logic          [      NUM_BANKS-1:0][Candidates-1:0]                    pending_clear;
+  logic          [      NUM_BANKS-1:0]                                    bank_pending;
+  logic                                                                   any_pending;
+  logic          [       SLC_WAYS-1:0]                                    keep_slc;
+  logic          [        SF_WAYS-1:0]                                    keep_sf;
 
-  logic          [      NUM_BANKS-1:0]                                  pick_bank;
-  logic          [     BANK_WIDTH-1:0]                                  pick_bank_index;
-  logic          [     Candidates-1:0]                                  pick;
-  logic          [LINE_ADDR_WIDTH-1:0]                                  pick_line;
-  logic                                                                 pick_in_range;
-  logic                                                                 request_advance;
-  logic                                                                 request_valid_q;
-  logic          [LINE_ADDR_WIDTH-1:0]                                  request_line_q;
+  logic          [      NUM_BANKS-1:0]                                    pick_bank;
+  logic          [     BANK_WIDTH-1:0]                                    pick_bank_index;
+  logic          [     Candidates-1:0]                                    pick;
+  logic          [LINE_ADDR_WIDTH-1:0]                                    pick_line;
+  logic                                                                   pick_in_range;
+  logic                                                                   request_advance;
+  logic                                                                   request_valid_q;
+  logic          [LINE_ADDR_WIDTH-1:0]                                    request_line_q;
 
   // ---------------------------------------------------------------------------
   // Operation
@@ -408,8 +408,8 @@ module lhn_maint_walk
   end
 
   assign maint_trk_req_valid = request_valid_q;
-  assign maint_trk_req_line  = request_line_q;
-  assign maint_trk_req_inv   = invalidate;
+  assign maint_trk_req_line = request_line_q;
+  assign maint_trk_req_inv = invalidate;
 
   // ---------------------------------------------------------------------------
   // Drain and status
@@ -419,8 +419,8 @@ module lhn_maint_walk
   // write the walk caused
   assign maint_mem_drain_mark = (state_q == WALK_FINISH) && finish_ready;
 
-  assign maint_cfg_busy   = (state_q != WALK_IDLE);
-  assign maint_cfg_done   = done_q;
+  assign maint_cfg_busy = (state_q != WALK_IDLE);
+  assign maint_cfg_done = done_q;
   assign maint_cfg_walked = walked_q;
 
 endmodule

@@ -6,27 +6,27 @@
 module lhn_maint_walk_chk
   import lhn_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       cfg_maint_start,
-    input logic                       trk_pipe_pass_valid,
-    input logic                       maint_pipe_pass_valid,
-    input lhn_pass_kind_e             maint_pass_kind,
-    input logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] maint_pass_group,
-    input logic                       pipe_maint_walk_valid,
-    input logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] walk_group,
-    input logic                       maint_trk_hold_valid,
-    input logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] maint_trk_hold_group,
-    input logic                       maint_trk_req_valid,
-    input logic [LINE_ADDR_WIDTH-1:0] maint_trk_req_line,
-    input logic                       trk_maint_req_ready,
-    input logic                       maint_mem_drain_mark,
-    input logic                       maint_cfg_busy,
-    input logic                       maint_cfg_done,
-    input logic [    SLC_SET_WIDTH:0] maint_cfg_walked,
-    input logic [LINE_ADDR_WIDTH-1:0] base_q,
-    input logic [LINE_ADDR_WIDTH-1:0] limit_q,
-    input lhn_maint_op_e              op_q
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          cfg_maint_start,
+    input logic                                          trk_pipe_pass_valid,
+    input logic                                          maint_pipe_pass_valid,
+    input lhn_pass_kind_e                                maint_pass_kind,
+    input logic           [SLC_SET_WIDTH-BANK_WIDTH-1:0] maint_pass_group,
+    input logic                                          pipe_maint_walk_valid,
+    input logic           [SLC_SET_WIDTH-BANK_WIDTH-1:0] walk_group,
+    input logic                                          maint_trk_hold_valid,
+    input logic           [SLC_SET_WIDTH-BANK_WIDTH-1:0] maint_trk_hold_group,
+    input logic                                          maint_trk_req_valid,
+    input logic           [         LINE_ADDR_WIDTH-1:0] maint_trk_req_line,
+    input logic                                          trk_maint_req_ready,
+    input logic                                          maint_mem_drain_mark,
+    input logic                                          maint_cfg_busy,
+    input logic                                          maint_cfg_done,
+    input logic           [             SLC_SET_WIDTH:0] maint_cfg_walked,
+    input logic           [         LINE_ADDR_WIDTH-1:0] base_q,
+    input logic           [         LINE_ADDR_WIDTH-1:0] limit_q,
+    input lhn_maint_op_e                                 op_q
 );
 
   default clocking @(posedge clk);
@@ -89,8 +89,9 @@ module lhn_maint_walk_chk
   // ---------------------------------------------------------------------------
 
   a_request_stable :
-  assert property (maint_trk_req_valid && !trk_maint_req_ready |=>
-                   maint_trk_req_valid && $stable(maint_trk_req_line))
+  assert property (maint_trk_req_valid && !trk_maint_req_ready |=> maint_trk_req_valid && $stable(
+      maint_trk_req_line
+  ))
   else $error("lhn_maint_walk request changed while waiting");
 
   a_ready_valid :

@@ -315,8 +315,8 @@ module lhn_pipe
       .tag_event_p3  (tag_event_p3)
   );
 
-  assign pipe_trk_cam_valid = valid_p3 && victim_p3;
-  assign pipe_trk_cam_line  = victim_line_p3;
+  assign pipe_trk_cam_valid        = valid_p3 && victim_p3;
+  assign pipe_trk_cam_line         = victim_line_p3;
 
   // A walk pass takes no table row and hands the set it read to the walker
   assign pipe_maint_walk_valid     = valid_p3 && (pass_p3.kind == PASS_WALK);

@@ -22,16 +22,16 @@ module lhn_trk_alloc
     output logic          trk_pipe_binv_avail,
 
     // Maintenance entries and issue hold
-    input  logic                       maint_trk_req_valid,
-    input  logic [LINE_ADDR_WIDTH-1:0] maint_trk_req_line,
-    input  logic                       maint_trk_req_inv,
-    output logic                       trk_maint_req_ready,
-    output logic                       trk_maint_idle,
-    input  logic                       maint_trk_hold_valid,
-    input  logic [  SLC_SET_WIDTH-BANK_WIDTH-1:0] maint_trk_hold_group,
-    input  logic                       maint_trk_stall,
-    input  logic [      NUM_BANKS-1:0] maint_trk_bank_block,
-    output logic                       trk_maint_window,
+    input  logic                                maint_trk_req_valid,
+    input  logic [         LINE_ADDR_WIDTH-1:0] maint_trk_req_line,
+    input  logic                                maint_trk_req_inv,
+    output logic                                trk_maint_req_ready,
+    output logic                                trk_maint_idle,
+    input  logic                                maint_trk_hold_valid,
+    input  logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] maint_trk_hold_group,
+    input  logic                                maint_trk_stall,
+    input  logic [               NUM_BANKS-1:0] maint_trk_bank_block,
+    output logic                                trk_maint_window,
 
     // Entry state
     input lhn_trk_view_t [NUM_ENTRIES-1:0] entry_view,
@@ -496,15 +496,15 @@ module lhn_trk_alloc
                              maint_trk_hold_group);
       window_match[index] = hold_match[index] && (entry_view[index].looked_up ||
                                                   (entry_view[index].phase == PHASE_PASS));
-      maint_block[index]  = maint_trk_stall ||
-                            maint_trk_bank_block[bank_of(entry_view[index].req.line_addr)] ||
-                            (hold_match[index] && (entry_view[index].phase == PHASE_LOOKUP));
+      maint_block[index] = maint_trk_stall ||
+          maint_trk_bank_block[bank_of(entry_view[index].req.line_addr)] ||
+          (hold_match[index] && (entry_view[index].phase == PHASE_LOOKUP));
     end
   end
 
-  assign maint_new_block = maint_trk_stall || maint_trk_bank_block[bank_of(link_line)] ||
-                           (maint_trk_hold_valid &&
-                            (link_line[SLC_SET_WIDTH-1:BANK_WIDTH] == maint_trk_hold_group));
+  assign maint_new_block = maint_trk_stall || maint_trk_bank_block[bank_of(
+      link_line
+  )] || (maint_trk_hold_valid && (link_line[SLC_SET_WIDTH-1:BANK_WIDTH] == maint_trk_hold_group));
 
   // Entries of the held set that have looked up or have a pass in flight
   always_ff @(posedge clk or negedge rst_n) begin
