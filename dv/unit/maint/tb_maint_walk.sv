@@ -18,30 +18,30 @@ module tb_maint_walk;
   // DUT
   // ---------------------------------------------------------------------------
 
-  logic                       clk;
-  logic                       rst_n;
-  lhn_slice_cfg_t             cfg;
-  logic                       trk_pass_valid;
-  lhn_pipe_busy_t             pipe_busy;
-  logic                       walk_pass_valid;
-  lhn_pass_t                  walk_pass;
-  logic                       walk_set_valid;
-  lhn_walk_set_t              walk_set;
-  logic                       hold_valid;
-  logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] hold_group;
-  logic                       stall;
-  logic [      NUM_BANKS-1:0] bank_block;
-  logic                       window;
-  logic                       req_valid;
-  logic [LINE_ADDR_WIDTH-1:0] req_line;
-  logic                       req_inv;
-  logic                       req_ready;
-  logic                       maint_idle;
-  logic                       drain_mark;
-  logic                       drained;
-  logic                       busy;
-  logic                       done;
-  logic [    SLC_SET_WIDTH:0] walked;
+  logic                                          clk;
+  logic                                          rst_n;
+  lhn_slice_cfg_t                                cfg;
+  logic                                          trk_pass_valid;
+  lhn_pipe_busy_t                                pipe_busy;
+  logic                                          walk_pass_valid;
+  lhn_pass_t                                     walk_pass;
+  logic                                          walk_set_valid;
+  lhn_walk_set_t                                 walk_set;
+  logic                                          hold_valid;
+  logic           [SLC_SET_WIDTH-BANK_WIDTH-1:0] hold_group;
+  logic                                          stall;
+  logic           [               NUM_BANKS-1:0] bank_block;
+  logic                                          window;
+  logic                                          req_valid;
+  logic           [         LINE_ADDR_WIDTH-1:0] req_line;
+  logic                                          req_inv;
+  logic                                          req_ready;
+  logic                                          maint_idle;
+  logic                                          drain_mark;
+  logic                                          drained;
+  logic                                          busy;
+  logic                                          done;
+  logic           [             SLC_SET_WIDTH:0] walked;
 
   initial begin
     clk = 1'b0;
@@ -99,11 +99,11 @@ module tb_maint_walk;
   // Array contents, fixed during a walk
   // ---------------------------------------------------------------------------
 
-  bit                               slc_valid[SLC_SETS][SLC_WAYS];
-  bit                               slc_dirty[SLC_SETS][SLC_WAYS];
+  bit                                slc_valid[SLC_SETS][SLC_WAYS];
+  bit                                slc_dirty[SLC_SETS][SLC_WAYS];
   bit            [SLC_TAG_WIDTH-1:0] slc_tag  [SLC_SETS][SLC_WAYS];
-  bit                               sf_valid [ SF_SETS][ SF_WAYS];
-  lhn_sf_state_e                    sf_state [ SF_SETS][ SF_WAYS];
+  bit                                sf_valid [ SF_SETS][ SF_WAYS];
+  lhn_sf_state_e                     sf_state [ SF_SETS][ SF_WAYS];
   bit            [ SF_TAG_WIDTH-1:0] sf_tag   [ SF_SETS][ SF_WAYS];
 
   // Tags are drawn from a few values, so that ranges cut through the lines
@@ -129,10 +129,10 @@ module tb_maint_walk;
   // Pipeline stand-in: P1 to P4, and the set read by a walk pass in P3
   // ---------------------------------------------------------------------------
 
-  logic [4:1]                       stage_valid;
-  logic [4:1]                       stage_walk;
-  logic [4:1][LINE_ADDR_WIDTH-1:0]  stage_line;
-  logic [LINE_ADDR_WIDTH-1:0]       trk_pass_line;
+  logic [                4:1]                      stage_valid;
+  logic [                4:1]                      stage_walk;
+  logic [                4:1][LINE_ADDR_WIDTH-1:0] stage_line;
+  logic [LINE_ADDR_WIDTH-1:0]                      trk_pass_line;
 
   always_comb begin
     pipe_busy = '0;
@@ -324,7 +324,8 @@ module tb_maint_walk;
   always @(posedge clk) begin
     done_q <= done;
     if (rst_n && done && !done_q && (!marked || (drain_left != 0))) begin
-      fail($sformatf("done before the marked writes drained (marked %0d, left %0d)", marked, drain_left));
+      fail($sformatf(
+           "done before the marked writes drained (marked %0d, left %0d)", marked, drain_left));
     end
   end
 
@@ -332,18 +333,16 @@ module tb_maint_walk;
   // Operations
   // ---------------------------------------------------------------------------
 
-  function automatic bit in_range(input logic [LINE_ADDR_WIDTH-1:0] line,
-                                  input lhn_maint_op_e op,
+  function automatic bit in_range(input logic [LINE_ADDR_WIDTH-1:0] line, input lhn_maint_op_e op,
                                   input logic [LINE_ADDR_WIDTH-1:0] base,
                                   input logic [LINE_ADDR_WIDTH-1:0] limit);
     return (op == MAINT_FLUSH) || ((line >= base) && (line < limit));
   endfunction
 
   // Every line that the walk must hand to an entry, counted per candidate
-  function automatic void expected_lines(input lhn_maint_op_e op,
-                                         input logic [LINE_ADDR_WIDTH-1:0] base,
-                                         input logic [LINE_ADDR_WIDTH-1:0] limit,
-                                         ref int expected[logic [LINE_ADDR_WIDTH-1:0]]);
+  function automatic void expected_lines(
+      input lhn_maint_op_e op, input logic [LINE_ADDR_WIDTH-1:0] base,
+      input logic [LINE_ADDR_WIDTH-1:0] limit, ref int expected[logic [LINE_ADDR_WIDTH-1:0]]);
     bit invalidate;
     invalidate = (op != MAINT_CLEAN);
     expected.delete();
@@ -351,8 +350,9 @@ module tb_maint_walk;
       for (int way = 0; way < SLC_WAYS; way++) begin
         logic [LINE_ADDR_WIDTH-1:0] line;
         line = {slc_tag[set][way], SLC_SET_WIDTH'(set)};
-        if (slc_valid[set][way] && (invalidate || slc_dirty[set][way]) &&
-            in_range(line, op, base, limit)) begin
+        if (slc_valid[set][way] && (invalidate || slc_dirty[set][way]) && in_range(
+                line, op, base, limit
+            )) begin
           if (expected.exists(line)) expected[line]++;
           else expected[line] = 1;
         end
@@ -362,8 +362,9 @@ module tb_maint_walk;
       for (int way = 0; way < SF_WAYS; way++) begin
         logic [LINE_ADDR_WIDTH-1:0] line;
         line = {sf_tag[set][way], SF_SET_WIDTH'(set)};
-        if (sf_valid[set][way] && (invalidate || (sf_state[set][way] != SF_S)) &&
-            in_range(line, op, base, limit)) begin
+        if (sf_valid[set][way] && (invalidate || (sf_state[set][way] != SF_S)) && in_range(
+                line, op, base, limit
+            )) begin
           if (expected.exists(line)) expected[line]++;
           else expected[line] = 1;
         end
@@ -400,8 +401,14 @@ module tb_maint_walk;
     end
     foreach (expected[line]) begin
       if (!taken.exists(line) || (taken[line] != expected[line])) begin
-        fail($sformatf("line %0h: %0d entries expected, %0d made", line, expected[line],
-                       taken.exists(line) ? taken[line] : 0));
+        fail($sformatf(
+             "line %0h: %0d entries expected, %0d made",
+             line,
+             expected[line],
+             taken.exists(
+                 line
+             ) ? taken[line] : 0
+             ));
       end
     end
     foreach (taken[line]) begin
