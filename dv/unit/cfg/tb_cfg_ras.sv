@@ -438,7 +438,7 @@ module tb_cfg_ras;
           end
         end
         slice_status[slice].maint_busy <= slice_running[slice];
-        if (slice_cfg[slice].maint_start) begin
+        if (!rst_n || slice_cfg[slice].maint_start) begin
           slice_status[slice].maint_walked <= '0;
         end else if (finished) begin
           slice_status[slice].maint_walked <= 11'(SLC_SETS);
