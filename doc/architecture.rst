@@ -501,14 +501,13 @@ drain set is empty. Writes that enter afterwards do not delay it, so done
 comes in bounded time under traffic. Done and the interrupt follow the last
 slice.
 
-The walk differs from the first plan in two points. That plan also made an
-entry for every line recorded by a live tracker entry of the set. Such a
-list could hold up to 64 lines per index, and the line of an entry that
-freed before the walker had read its address would be lost. Waiting for
-those entries under the hold needs no list. The plan also issued the two
-passes of an index back to back, which the set-hazard rule forbids because
-the first pass holds the set until it leaves P3. Walking four indices of
-different banks together fills those cycles with the other first passes.
+Two simpler schemes are unsound. Making an entry also for every line held
+by a live tracker entry of the set needs a list of up to 64 lines per
+index, and the line of an entry that frees before the walker has read its
+address is lost. Waiting for those entries under the hold needs no list.
+Issuing the two passes of an index back to back breaks the set-hazard rule,
+because the first pass holds its set until it leaves P3, so the four first
+passes of a group fill those cycles instead.
 
 ========================
 Reset and initialization
