@@ -262,6 +262,10 @@ module tb_tracker;
       .atomic_trk_rsp_new_poison(atomic_rsp_new_poison)
   );
 
+  logic maint_ready;
+  logic maint_idle;
+  logic unused_maint_window;
+
   lhn_tracker u_dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -295,6 +299,16 @@ module tb_tracker;
       .trk_pipe_binv_avail      (binv_avail),
       .pipe_trk_binv_valid      (binv_valid),
       .pipe_trk_binv            (binv_req),
+      .maint_trk_req_valid      (1'b0),
+      .maint_trk_req_line       ('0),
+      .maint_trk_req_inv        (1'b0),
+      .trk_maint_req_ready      (maint_ready),
+      .trk_maint_idle           (maint_idle),
+      .maint_trk_hold_valid     (1'b0),
+      .maint_trk_hold_group     ('0),
+      .maint_trk_stall          (1'b0),
+      .maint_trk_bank_block     ('0),
+      .trk_maint_window         (unused_maint_window),
       .snp_trk_done_valid       (snp_valid),
       .snp_trk_done_entry       (snp_entry),
       .snp_trk_done_result      (snp_result),
@@ -343,6 +357,13 @@ module tb_tracker;
       .trk_mem_evt_fill         (mem_evt_fill),
       .trk_cfg_event            (cfg_events)
   );
+
+  // No maintenance entry is requested here, so the pool stays free
+  always @(posedge clk) begin
+    if (rst_n && (maint_ready || !maint_idle)) begin
+      fail("maintenance entry used without a request");
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Test state
