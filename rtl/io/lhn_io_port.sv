@@ -289,8 +289,9 @@ module lhn_io_port
                              && retry_valid[slice];
 
     lhn_fifo #(
-        .WIDTH(TXN_ID_WIDTH),
-        .DEPTH(RetryDepth)
+        .WIDTH  (TXN_ID_WIDTH),
+        .DEPTH  (RetryDepth),
+        .OUT_REG(1'b1)
     ) u_retry_fifo (
         .clk      (clk),
         .rst_n    (rst_n),

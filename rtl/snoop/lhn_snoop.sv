@@ -85,8 +85,9 @@ module lhn_snoop
   assign order_push = pipe_snp_req_valid;
 
   lhn_fifo #(
-      .WIDTH(ENTRY_WIDTH),
-      .DEPTH(NUM_ENTRIES)
+      .WIDTH  (ENTRY_WIDTH),
+      .DEPTH  (NUM_ENTRIES),
+      .OUT_REG(1'b1)
   ) u_order_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
