@@ -12,6 +12,19 @@ package lhn_top_test_pkg;
   import lhn_pkg::*;
   import lhn_env_pkg::*;
 
+  // Expected first-error capture of one class. A field of -1 is not checked,
+  // and a syndrome of -1 must be nonzero within syndrome_bits.
+  typedef struct {
+    longint addr;
+    int     slice;
+    int     set;
+    bit     located;
+    int     port;
+    int     opcode;
+    int     syndrome;
+    int     syndrome_bits;
+  } lhn_capture_t;
+
   class lhn_top_tests;
 
     lhn_env          env;
@@ -156,6 +169,7 @@ package lhn_top_test_pkg;
           cfg.footprint_lines = 12;
           cfg.cache_lines     = 4;
           cfg.issue_pct       = 30;
+          cfg.atomics         = 1'b1;
           cfg.set_backpressure(80);
         end
         "rand_one_line": begin
@@ -207,9 +221,11 @@ package lhn_top_test_pkg;
           cfg.issue_pct       = 90;
           cfg.weight[ACT_LOAD]  = 0;
           cfg.weight[ACT_STORE] = 5;
+          cfg.set_backpressure(85);
           cfg.rsp_ready_pct   = 70;
           cfg.mem_read_lat_min = 120;
           cfg.mem_read_lat_max = 200;
+          cfg.expect_retries  = test == "rand_tracker_full";
         end
         "rand_io_mix": begin
           cfg.footprint       = FP_SMALL;
@@ -224,21 +240,27 @@ package lhn_top_test_pkg;
           cfg.footprint       = FP_SMALL;
           cfg.footprint_lines = 64;
           cfg.mem_err_pct     = 5;
+          cfg.set_backpressure(80);
         end
         "rand_atomics": begin
           cfg.footprint       = FP_SMALL;
           cfg.footprint_lines = 8;
           cfg.atomics         = 1'b1;
+          cfg.set_backpressure(80);
         end
         "rand_maint", "dr6_flush_full_sf", "dr7_clean_migratory": begin
           cfg.footprint       = (test == "dr6_flush_full_sf") ? FP_SAME_SF_SET : FP_SMALL;
           cfg.footprint_lines = 24;
           cfg.cache_lines     = 6;
+          if (test == "rand_maint") cfg.set_backpressure(80);
         end
         "rand_reset", "rst_mid_traffic": begin
           cfg.footprint       = FP_SMALL;
           cfg.footprint_lines = 16;
           cfg.issue_pct       = 30;
+          cfg.io_active       = test == "rand_reset";
+          cfg.io_max_outstanding = 4;
+          cfg.set_backpressure(80);
         end
         "lat_slc_hit", "lat_forward": begin
           cfg.snp_delay_max   = 0;
@@ -270,6 +292,7 @@ package lhn_top_test_pkg;
       if ($value$plusargs("ready=%d", value)) cfg.set_backpressure(value);
       if ($value$plusargs("watchdog=%d", value)) cfg.watchdog_cycles = longint'(value);
       if ($value$plusargs("lines=%d", value)) cfg.footprint_lines = value;
+      if ($value$plusargs("atomics=%d", value)) cfg.atomics = value != 0;
       if ($value$plusargs("verbose=%d", value)) lhn_log::verbosity = value;
     endfunction
 
@@ -315,6 +338,19 @@ package lhn_top_test_pkg;
         "sr2_sf_claim":           sr2_sf_claim();
         "sr3_maint_drain":        sr3_maint_drain();
         "sr4_mem_err_read":       sr4_mem_err_read();
+        "partial_write_over_silent_owner":    partial_write_over_silent_owner();
+        "atomic_over_silent_owner":           atomic_over_silent_owner();
+        "completion_pass_then_same_set_fill": completion_pass_then_same_set_fill();
+        "err_sf_corr":            err_sf(1'b0);
+        "err_sf_uncorr":          err_sf(1'b1);
+        "err_tag_corr":           err_tag(1'b0);
+        "err_tag_uncorr":         err_tag(1'b1);
+        "err_data_corr":          err_data(1'b0);
+        "err_data_uncorr":        err_data(1'b1);
+        "err_mem_read":           err_mem_read();
+        "err_mem_write":          err_mem_write();
+        "err_poison_wr":          err_poison_wr();
+        "err_protocol":           err_protocol();
         "perr_request":           perr_request();
         "perr_message":           perr_message();
         "perr_slice":             perr_slice();
@@ -329,9 +365,10 @@ package lhn_top_test_pkg;
         "rst_mid_traffic":        rst_mid_traffic();
         "rst_during_init":        rst_during_init();
         "rand_coherence", "rand_one_line", "rand_large", "rand_same_set", "rand_backpressure",
-        "rand_tracker_full", "rand_io_mix", "rand_errors", "rand_atomics":
+        "rand_tracker_full", "rand_io_mix", "rand_atomics":
                                   random_run();
-        "rand_maint":             maint_under_traffic(MAINT_CLEAN);
+        "rand_errors":            rand_errors();
+        "rand_maint":             rand_maint();
         "rand_reset":             rand_reset();
         "lat_slc_hit":            lat_slc_hit();
         "lat_forward":            lat_forward();
@@ -355,11 +392,49 @@ package lhn_top_test_pkg;
       env.wait_cycles(int'(cfg.run_cycles));
       env.random_traffic(1'b0);
       check(env.ref_home.completions > 0, "no transaction completed");
+      if (cfg.expect_retries) begin
+        check(env.ref_home.retries > 0 && env.ref_home.grants > 0,
+              $sformatf("the tracker never filled: %0d retries, %0d credit grants", env.ref_home.retries,
+                        env.ref_home.grants));
+      end
+    endtask
+
+    // Memory read errors at a rate, and single-bit injections into a random
+    // array and slice every thousand cycles
+    task rand_errors();
+      bit [31:0] status;
+      bit [31:0] count;
+      longint    failed_reads;
+      int        injections;
+      env.random_traffic(1'b1);
+      injections = 0;
+      for (longint cycle = 0; cycle < longint'(cfg.run_cycles); cycle += 1000) begin
+        write_reg(REG_INJ_CTRL, 32'h1 | (32'(rng.below(3)) << 1) | (32'(rng.range(1, 15)) << 4));
+        injections++;
+        env.wait_cycles(1000);
+      end
+      env.random_traffic(1'b0);
+      env.quiesce();
+      read_reg(REG_ERR_STATUS, status);
+      check(!status[int'(ERR_SF_UNCORR)] && !status[int'(ERR_TAG_UNCORR)] && !status[int'(ERR_DATA_UNCORR)],
+            $sformatf("single-bit injections logged uncorrectable errors, ERR_STATUS %08h", status));
+      failed_reads = 0;
+      foreach (env.mem[s]) failed_reads += env.mem[s].read_errors;
+      read_reg(err_count(int'(ERR_MEM_READ)), count);
+      check(longint'(count) >= failed_reads && longint'(count) <= 2 * failed_reads,
+            $sformatf("ERR_COUNT[MEM_READ] is %0d after %0d failed memory reads", count, failed_reads));
+      check(failed_reads == 0 || status[int'(ERR_MEM_READ)], "failed memory reads not logged in ERR_STATUS");
+      for (int cls = 0; cls <= int'(ERR_DATA_CORR); cls += 2) begin
+        read_reg(err_count(cls), count);
+        $display("rand_errors: class %0d counted %0d events", cls, count);
+      end
+      $display("rand_errors: %0d injections armed, %0d failed memory reads", injections, failed_reads);
     endtask
 
     task rand_reset();
       for (int round = 0; round < 3; round++) begin
         env.random_traffic(1'b1);
+        $display("rand_reset: reset %0d after %0d completed requests", round, env.ref_home.completions);
         env.wait_cycles(int'(cfg.run_cycles / 4) + int'(rng.below(500)));
         env.reset_dut(int'(rng.range(2, 20)));
         env.wait_init();
@@ -837,6 +912,22 @@ package lhn_top_test_pkg;
       end
     endtask
 
+    // A full clean, a range clean and invalidate over part of the footprint,
+    // and a flush, each under traffic
+    task rand_maint();
+      lhn_laddr_t base;
+      env.random_traffic(1'b1);
+      env.wait_cycles(2000);
+      maint(MAINT_CLEAN, 42'h0, 42'h3FF_FFFF_FFFF);
+      env.wait_cycles(1000);
+      base = 42'h0_0000 + 42'(rng.below(4)) * 42'h1_0000;
+      maint(MAINT_CLEAN_INV, base, base + 42'h2_0000);
+      env.wait_cycles(1000);
+      maint(MAINT_FLUSH, 42'h0, 42'h0);
+      env.wait_cycles(1000);
+      env.random_traffic(1'b0);
+    endtask
+
     task maint_under_traffic(lhn_maint_op_e op);
       env.random_traffic(1'b1);
       env.wait_cycles(2000);
@@ -1158,6 +1249,659 @@ package lhn_top_test_pkg;
       check(status[1], "DONE never set after the B responses");
       env.ref_home.maint_touch(0, 0, 1'b1);
       check_memory_clean(0, 0, 1'b1);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Model counterexamples
+    // -------------------------------------------------------------------------
+
+    // Memory answers reads of the line at once, so that the base data from
+    // memory arrives long before the owner's data
+    function void fast_memory(bit on);
+      cfg.mem_read_lat_min = on ? 1 : 64;
+      cfg.mem_read_lat_max = on ? 1 : 80;
+    endfunction
+
+    // A partial write of a line whose E copy was written silently, from the
+    // I/O port and from a requester port
+    task partial_write_over_silent_owner();
+      for (int variant = 0; variant < 2; variant++) begin
+        lhn_laddr_t  line;
+        lhn_line_t   expected;
+        lhn_rn_op    o;
+        lhn_io_burst w;
+        bit [63:0]   owner_value;
+        bit [63:0]   write_value;
+        longint      go_cycle;
+        longint      answer_cycle;
+        int          prior;
+        line     = fresh_line();
+        expected = env.store.read(line);
+        fast_memory(1'b1);
+        run_op(1, OP_RD_SHARED, line, o);
+        check(o.rstate == CS_E, $sformatf("RD_SHARED of an uncached line granted %0s", o.rstate.name()));
+        owner_value = rng.next();
+        write_value = rng.next();
+        env.rn[1].store_value(line, 0, owner_value);
+        env.rn[1].snoop_hold = 40;
+        prior = hits("W4");
+        if (variant == 0) begin
+          w = env.io.make(1'b1, lhn_addr_of(line) | 48'd32, AXI_BURST_INCR, 3, 0, 1);
+          w.wdata[0][63:0] = write_value;
+          env.io.submit(w);
+          env.wait_burst(w);
+          check(!w.slverr, "I/O partial write answered SLVERR");
+          go_cycle = w.done_cycle;
+        end else begin
+          lhn_line_t data;
+          data          = rng.line();
+          data[256+:64] = write_value;
+          o = env.rn[3].issue_write(line, 1'b0, data, 64'h0000_00FF_0000_0000);
+          env.wait_op(o);
+          check(!o.got_error, "WR_UNIQUE_PTL answered ERROR");
+          go_cycle = o.wr_go_cycle;
+        end
+        answer_cycle = env.rn[1].last_snp_resp_cycle;
+        expect_row("W4", prior);
+        check(env.rn[1].state_of(line) == CS_I, "the silent owner kept its copy after the write");
+        check(go_cycle > answer_cycle, $sformatf("%0s at cycle %0d, before the owner's SNP_RESP at cycle %0d",
+                                                 variant == 0 ? "B response" : "WR_GO", go_cycle, answer_cycle));
+        env.rn[1].snoop_hold = 0;
+        fast_memory(1'b0);
+        run_op(2, OP_RD_SHARED, line, o);
+        expected[63:0]    = owner_value;
+        expected[256+:64] = write_value;
+        check(o.rerr == 0 && o.rdata == expected,
+              $sformatf("read after the partial write returned %0s, expected %0s", lhn_line_str(o.rdata),
+                        lhn_line_str(expected)));
+        release_line(line);
+      end
+    endtask
+
+    task atomic_over_silent_owner();
+      lhn_laddr_t line;
+      lhn_line_t  expected;
+      lhn_rn_op   o;
+      int         prior;
+      line     = fresh_line();
+      expected = env.store.read(line);
+      fast_memory(1'b1);
+      run_op(1, OP_RD_SHARED, line, o);
+      check(o.rstate == CS_E, $sformatf("RD_SHARED of an uncached line granted %0s", o.rstate.name()));
+      env.rn[1].store_value(line, 0, 64'd5);
+      env.rn[1].snoop_hold = 40;
+      prior = hits("A4");
+      o = env.rn[2].issue_atomic(line, 0, ATOMIC_ADD, ATOMIC_SIZE_64, 128'd1);
+      env.wait_op(o);
+      expect_row("A4", prior);
+      check(o.old_value == 64'd5 && !o.old_poison && !o.old_err,
+            $sformatf("ATOMIC ADD returned old value %0h poison %0b resp_err %0b, expected 5", o.old_value,
+                      o.old_poison, o.old_err));
+      env.rn[1].snoop_hold = 0;
+      fast_memory(1'b0);
+      run_op(3, OP_RD_SHARED, line, o);
+      expected[63:0] = 64'd6;
+      check(o.rerr == 0 && o.rdata == expected,
+            $sformatf("read after the atomic returned %0s, expected %0s", lhn_line_str(o.rdata),
+                      lhn_line_str(expected)));
+      release_line(line);
+    endtask
+
+    // Two writebacks into one empty SLC set, the second arriving 0 to 8
+    // cycles after the first one's last data beat
+    task completion_pass_then_same_set_fill();
+      for (int delay = 0; delay <= 8; delay++) begin
+        lhn_laddr_t x;
+        lhn_laddr_t y;
+        lhn_line_t  data_x;
+        lhn_line_t  data_y;
+        lhn_rn_op   wb_x;
+        lhn_rn_op   wb_y;
+        lhn_rn_op   o;
+        longint     beats;
+        bit [9:0]   set;
+        set = 10'h0C3 + 10'(delay * 5);
+        x   = lhn_make_line(1, {4'h0, set}, 28'h0A00);
+        y   = lhn_make_line(1, {4'h1, set}, 28'h0A00);
+        do_op(1, OP_RD_UNIQUE, x);
+        store(1, x);
+        do_op(2, OP_RD_UNIQUE, y);
+        store(2, y);
+        data_x = env.rn[1].cache[x].data;
+        data_y = env.rn[2].cache[y].data;
+
+        // B's request follows A's second data beat by the delay
+        beats = env.rn[1].beats_out;
+        wb_x  = env.rn[1].issue(OP_WB_DIRTY, x);
+        while (env.rn[1].beats_out == beats) env.wait_cycles(1);
+        if (delay > 0) begin
+          env.wait_op(wb_x);
+          env.wait_cycles(delay - 1);
+        end
+        wb_y = env.rn[2].issue(OP_WB_DIRTY, y);
+        env.wait_op(wb_x);
+        env.wait_op(wb_y);
+        check(!wb_x.got_error && !wb_y.got_error, "a writeback was answered ERROR");
+
+        run_op(3, OP_RD_SHARED, x, o);
+        check(o.rdata == data_x, $sformatf("delay %0d: line X read %0s, written %0s", delay,
+                                           lhn_line_str(o.rdata), lhn_line_str(data_x)));
+        run_op(3, OP_RD_SHARED, y, o);
+        check(o.rdata == data_y, $sformatf("delay %0d: line Y read %0s, written %0s", delay,
+                                           lhn_line_str(o.rdata), lhn_line_str(data_y)));
+        release_line(x);
+        release_line(y);
+
+        // Dirty fills of the set push both lines out to memory
+        for (int round = 0; round < 3; round++) begin
+          if (env.store.read(x) == data_x && env.store.read(y) == data_y) break;
+          fill_slc_set_parallel(x, round + 4 * delay);
+          env.quiesce();
+        end
+        check(env.store.read(x) == data_x, $sformatf("delay %0d: memory of line X holds %0s, written %0s", delay,
+                                                     lhn_line_str(env.store.read(x)), lhn_line_str(data_x)));
+        check(env.store.read(y) == data_y, $sformatf("delay %0d: memory of line Y holds %0s, written %0s", delay,
+                                                     lhn_line_str(env.store.read(y)), lhn_line_str(data_y)));
+        foreach (env.rn[p]) env.rn[p].evict_all();
+        env.quiesce();
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Error logging per class
+    // -------------------------------------------------------------------------
+
+    function lhn_capture_t capture_of(longint addr, int slice, int set, bit located, int port, int opcode,
+                                      int syndrome, int syndrome_bits = 8);
+      lhn_capture_t c;
+      c.addr          = addr;
+      c.slice         = slice;
+      c.set           = set;
+      c.located       = located;
+      c.port          = port;
+      c.opcode        = opcode;
+      c.syndrome      = syndrome;
+      c.syndrome_bits = syndrome_bits;
+      return c;
+    endfunction
+
+    function bit [APB_ADDR_WIDTH-1:0] err_count(int cls);
+      return REG_ERR_COUNT + APB_ADDR_WIDTH'(4 * cls);
+    endfunction
+
+    task read_reg(bit [APB_ADDR_WIDTH-1:0] addr, output bit [31:0] value);
+      bit err;
+      env.apb_read(addr, value, err);
+      check(!err, $sformatf("read of register %03h answered PSLVERR", addr));
+    endtask
+
+    task write_reg(bit [APB_ADDR_WIDTH-1:0] addr, bit [31:0] value);
+      bit err;
+      env.apb_write(addr, value, err);
+      check(!err, $sformatf("write of %08h to register %03h answered PSLVERR", value, addr));
+    endtask
+
+    task read_capture(int cls, output bit [31:0] regs[4]);
+      for (int k = 0; k < 4; k++) read_reg(capture(cls, 4'(4 * k)), regs[k]);
+    endtask
+
+    // The interrupt follows IRQ_STATUS and CTRL.IRQ_EN one cycle later
+    task expect_irq_level();
+      bit [31:0] ctrl;
+      bit [31:0] status;
+      bit [31:0] enable;
+      bit [31:0] irq_status;
+      bit        expected;
+      read_reg(REG_CTRL, ctrl);
+      read_reg(REG_ERR_STATUS, status);
+      read_reg(REG_IRQ_ENABLE, enable);
+      read_reg(REG_IRQ_STATUS, irq_status);
+      check(irq_status == (status & enable), $sformatf("IRQ_STATUS %08h with ERR_STATUS %08h and IRQ_ENABLE %08h",
+                                                       irq_status, status, enable));
+      expected = ctrl[0] && irq_status != 0;
+      env.wait_cycles(2);
+      check(env.apb.vif.irq === expected, $sformatf("hn_irq is %b with CTRL %08h and IRQ_STATUS %08h",
+                                                     env.apb.vif.irq, ctrl, irq_status));
+    endtask
+
+    // Nothing logged for the class, and the interrupt low
+    task expect_no_error(int cls);
+      bit [31:0] status;
+      bit [31:0] count;
+      bit [31:0] regs[4];
+      read_reg(REG_ERR_STATUS, status);
+      check(status[cls] == 1'b0, $sformatf("ERR_STATUS %08h has class %0d set before its event", status, cls));
+      read_reg(err_count(cls), count);
+      check(count == 0, $sformatf("ERR_COUNT[%0d] is %0d before its event", cls, count));
+      read_capture(cls, regs);
+      check(regs[3][31] == 1'b0, $sformatf("CAPTURE_INFO[%0d] is %08h before its event", cls, regs[3]));
+    endtask
+
+    // Status bit, interrupt, counter and capture of a class after its event
+    task expect_error(int cls, lhn_capture_t exp, int count_min, bit [31:0] other_bits, output bit [31:0] regs[4],
+                      output bit [31:0] count);
+      bit [31:0] status;
+      longint    addr;
+      read_reg(REG_ERR_STATUS, status);
+      check(status[cls], $sformatf("ERR_STATUS %08h lacks class %0d after its event", status, cls));
+      check((status & ~(32'(1) << cls) & ~other_bits) == 0,
+            $sformatf("ERR_STATUS %08h has other classes set beside class %0d", status, cls));
+      expect_irq_level();
+      read_reg(err_count(cls), count);
+      check(int'(count) >= count_min, $sformatf("ERR_COUNT[%0d] is %0d, expected at least %0d", cls, count, count_min));
+      read_capture(cls, regs);
+      addr = longint'({regs[1][15:0], regs[0]});
+      check(regs[3][31], $sformatf("CAPTURE_INFO[%0d] %08h is not valid", cls, regs[3]));
+      check(exp.addr < 0 || addr == exp.addr, $sformatf("class %0d captured address %012h, expected %012h", cls, addr,
+                                                        exp.addr));
+      check(regs[1][31:16] == 0 && regs[2][11] == 1'b0 && regs[2][19:18] == 0 && regs[2][31:25] == 0 &&
+            regs[3][30:12] == 0, $sformatf("class %0d capture has reserved bits set: LOC %08h INFO %08h ADDR_HI %08h",
+                                           cls, regs[2], regs[3], regs[1]));
+      check(exp.slice < 0 || int'(regs[2][17:16]) == exp.slice,
+            $sformatf("class %0d captured slice %0d, expected %0d", cls, regs[2][17:16], exp.slice));
+      if (exp.located) begin
+        check(exp.set < 0 || int'(regs[2][10:0]) == exp.set,
+              $sformatf("class %0d captured set %03h, expected %03h", cls, regs[2][10:0], exp.set));
+      end else begin
+        check(regs[2][15:0] == 0, $sformatf("class %0d captured set and way %04h, expected zero", cls, regs[2][15:0]));
+      end
+      check(exp.port < 0 || int'(regs[2][24:20]) == exp.port,
+            $sformatf("class %0d captured port %0d, expected %0d", cls, regs[2][24:20], exp.port));
+      check(exp.opcode < 0 || int'(regs[3][11:8]) == exp.opcode,
+            $sformatf("class %0d captured opcode %0h, expected %0h", cls, regs[3][11:8], exp.opcode));
+      if (exp.syndrome >= 0) begin
+        check(int'(regs[3][7:0]) == exp.syndrome,
+              $sformatf("class %0d captured syndrome %02h, expected %02h", cls, regs[3][7:0], exp.syndrome));
+      end else begin
+        check(regs[3][7:0] != 0 && int'(regs[3][7:0]) < (1 << exp.syndrome_bits),
+              $sformatf("class %0d captured syndrome %02h, expected a nonzero %0d-bit syndrome", cls, regs[3][7:0],
+                        exp.syndrome_bits));
+      end
+    endtask
+
+    // The first pass to read a corrupted entry may be a later pass of the
+    // transaction that wrote it, so the capture names one of the given
+    // readers with its line
+    task expect_reader(int cls, bit [31:0] regs[4], int ports[2], lhn_laddr_t lines[2]);
+      bit found;
+      found = 1'b0;
+      foreach (ports[k]) begin
+        if (int'(regs[2][24:20]) == ports[k] && {regs[1][15:0], regs[0]} == lhn_addr_of(lines[k])) found = 1'b1;
+      end
+      check(found, $sformatf("class %0d captured port %0d and address %012h, expected port %0d with %0s or port %0d with %0s",
+                             cls, regs[2][24:20], {regs[1][15:0], regs[0]}, ports[0], lhn_addr_str(lines[0]),
+                             ports[1], lhn_addr_str(lines[1])));
+    endtask
+
+    // A later event of the class leaves the capture alone and is counted
+    task expect_capture_held(int cls, bit [31:0] first[4], bit [31:0] first_count);
+      bit [31:0] regs[4];
+      bit [31:0] count;
+      read_capture(cls, regs);
+      foreach (regs[k]) check(regs[k] == first[k], $sformatf("class %0d capture word %0d changed from %08h to %08h",
+                                                            cls, k, first[k], regs[k]));
+      read_reg(err_count(cls), count);
+      check(count > first_count, $sformatf("ERR_COUNT[%0d] stayed at %0d after a second event", cls, count));
+    endtask
+
+    // Master enable, then the clearing writes of status and counter
+    task clear_error(int cls);
+      bit [31:0] status;
+      bit [31:0] regs[4];
+      bit [31:0] count;
+      bit [31:0] enable;
+      read_reg(REG_IRQ_ENABLE, enable);
+      if (enable[cls]) begin
+        write_reg(REG_CTRL, 32'h0);
+        env.wait_cycles(2);
+        check(env.apb.vif.irq === 1'b0, "hn_irq stays high with CTRL.IRQ_EN 0");
+        write_reg(REG_CTRL, 32'h1);
+        env.wait_cycles(2);
+        check(env.apb.vif.irq === 1'b1, "hn_irq does not return with CTRL.IRQ_EN 1");
+      end
+      write_reg(REG_ERR_STATUS, 32'(1) << cls);
+      read_reg(REG_ERR_STATUS, status);
+      check(status[cls] == 1'b0, $sformatf("ERR_STATUS %08h keeps class %0d after its clearing write", status, cls));
+      read_capture(cls, regs);
+      check(regs[3][31] == 1'b0, $sformatf("CAPTURE_INFO[%0d] %08h stays valid after the status clear", cls, regs[3]));
+      expect_irq_level();
+      write_reg(err_count(cls), 32'h1234);
+      read_reg(err_count(cls), count);
+      check(count == 0, $sformatf("ERR_COUNT[%0d] reads %0d after its clearing write", cls, count));
+    endtask
+
+    // Arms an injection and checks that it is pending
+    task inject(int array, bit uncorrectable, int slice);
+      bit [31:0] value;
+      write_reg(REG_INJ_CTRL, 32'h1 | (32'(array) << 1) | (32'(uncorrectable) << 3) | (32'(1) << (4 + slice)));
+      read_reg(REG_INJ_CTRL, value);
+      check(value[0] && value[11:8] == 4'(1 << slice), $sformatf("INJ_CTRL reads %08h after arming", value));
+    endtask
+
+    task expect_injected();
+      bit [31:0] value;
+      read_reg(REG_INJ_CTRL, value);
+      check(!value[0] && value[11:8] == 0, $sformatf("INJ_CTRL reads %08h, the injection was not made", value));
+    endtask
+
+    // Reset after a fatal error, which leaves no register state behind
+    task reset_after_fatal(int cls);
+      bit [31:0] regs[4];
+      env.reset_dut(6);
+      env.wait_init();
+      expect_reg(REG_ERR_STATUS, 32'h0);
+      expect_reg(err_count(cls), 32'h0);
+      read_capture(cls, regs);
+      foreach (regs[k]) check(regs[k] == 0, $sformatf("capture word %0d of class %0d is %08h after reset", k, cls,
+                                                      regs[k]));
+      check(env.apb.vif.irq === 1'b0, "hn_irq high after reset");
+    endtask
+
+    // Snoop filter entry: a read of a line written with the injection. An
+    // uncorrectable entry loses its line, so the pass that finds it reads
+    // another line of the set, and the block is reset afterwards.
+    task err_sf(bit uncorrectable);
+      lhn_laddr_t   lines[5];
+      lhn_capture_t exp;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      cls = uncorrectable ? int'(ERR_SF_UNCORR) : int'(ERR_SF_CORR);
+      foreach (lines[k]) lines[k] = lhn_make_line(1, {3'h0, 11'h2D1}, 28'h0B00 + 28'(k));
+      expect_no_error(cls);
+      if (!uncorrectable) write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+
+      inject(0, uncorrectable, 1);
+      do_op(4, OP_RD_SHARED, lines[0]);
+      expect_injected();
+      do_op(5, OP_RD_SHARED, lines[uncorrectable ? 1 : 0]);
+      exp = capture_of(-1, 1, int'(lines[0][10:0]), 1'b1, -1, int'(OP_RD_SHARED), -1, 7);
+      expect_error(cls, exp, 1, '0, first, count);
+      expect_reader(cls, first, '{4, 5}, '{lines[0], lines[uncorrectable ? 1 : 0]});
+
+      // Second event, on another line of the set
+      inject(0, uncorrectable, 1);
+      do_op(6, OP_RD_SHARED, lines[2]);
+      expect_injected();
+      do_op(7, OP_RD_SHARED, lines[uncorrectable ? 3 : 2]);
+      expect_capture_held(cls, first, count);
+      clear_error(cls);
+      if (uncorrectable) reset_after_fatal(cls);
+      else foreach (lines[k]) release_line(lines[k]);
+    endtask
+
+    // SLC tag: a clean writeback fills a way with the injection, and a read
+    // of the line looks the set up. An uncorrectable tag turns the read into
+    // a miss, which returns the same clean data from memory.
+    task err_tag(bit uncorrectable);
+      lhn_laddr_t   lines[3];
+      lhn_capture_t exp;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      cls = uncorrectable ? int'(ERR_TAG_UNCORR) : int'(ERR_TAG_CORR);
+      foreach (lines[k]) lines[k] = lhn_make_line(2, {4'h0, 10'h1B4}, 28'h0C00 + 28'(k));
+      expect_no_error(cls);
+      if (!uncorrectable) write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+
+      for (int k = 0; k < 2; k++) begin
+        lhn_rn_op o;
+        int       prior;
+        do_op(1, OP_RD_SHARED, lines[k]);
+        inject(1, uncorrectable, 2);
+        prior = hits("E2");
+        do_op(1, OP_WB_CLEAN, lines[k]);
+        expect_row("E2", prior);
+        expect_injected();
+        run_op(4 + k, OP_RD_SHARED, lines[k], o);
+        check(o.rerr == 0 && o.rpoison == 0, "read after a tag error failed");
+        if (k == 0) begin
+          exp = capture_of(longint'(lhn_addr_of(lines[0])), 2, int'(lines[0][9:0]), 1'b1, 4, int'(OP_RD_SHARED), -1, 7);
+          expect_error(cls, exp, 1, '0, first, count);
+        end else begin
+          expect_capture_held(cls, first, count);
+        end
+      end
+      clear_error(cls);
+      if (uncorrectable) reset_after_fatal(cls);
+      else foreach (lines[k]) release_line(lines[k]);
+    endtask
+
+    // SLC data: a dirty writeback stores the line with its lowest word
+    // corrupted. An uncorrectable word is returned poisoned on every read.
+    task err_data(bit uncorrectable);
+      lhn_laddr_t   line;
+      lhn_capture_t exp;
+      lhn_rn_op     o;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      int           prior;
+      cls  = uncorrectable ? int'(ERR_DATA_UNCORR) : int'(ERR_DATA_CORR);
+      line = lhn_make_line(3, {4'h0, 10'h0E7}, 28'h0D00);
+      expect_no_error(cls);
+      write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+
+      do_op(1, OP_RD_UNIQUE, line);
+      store(1, line);
+      inject(2, uncorrectable, 3);
+      prior = hits("E1");
+      do_op(1, OP_WB_DIRTY, line);
+      expect_row("E1", prior);
+      expect_injected();
+
+      // RD_UNIQUE makes the captured opcode nonzero; RD_SHARED keeps the
+      // poisoned word in the SLC for a second read
+      if (uncorrectable) env.ref_home.poison_home(env.ref_home.get_line(line), 8'h01);
+      run_op(4, uncorrectable ? OP_RD_SHARED : OP_RD_UNIQUE, line, o);
+      check(o.rerr == 0 && o.rpoison == (uncorrectable ? 2'b01 : 2'b00),
+            $sformatf("read of the corrupted line returned poison %02b resp_err %02b", o.rpoison, o.rerr));
+      exp = capture_of(longint'(lhn_addr_of(line)), 3, int'(line[9:0]), 1'b1, 4, uncorrectable ? int'(OP_RD_SHARED) : int'(OP_RD_UNIQUE),
+                       -1, 8);
+      expect_error(cls, exp, 1, '0, first, count);
+      release_line(line);
+
+      // An uncorrectable word stays in error until it is written
+      if (uncorrectable) begin
+        run_op(5, OP_RD_SHARED, line, o);
+        check(o.rpoison == 2'b01, $sformatf("second read of the poisoned word returned poison %02b", o.rpoison));
+        expect_capture_held(cls, first, count);
+        release_line(line);
+      end
+      clear_error(cls);
+    endtask
+
+    // Memory read errors, SLVERR then DECERR, from reads and I/O traffic
+    task err_mem_read();
+      lhn_laddr_t   lines[4];
+      lhn_capture_t exp;
+      lhn_rn_op     o;
+      lhn_io_burst  b;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      cls = int'(ERR_MEM_READ);
+      foreach (lines[k]) lines[k] = fresh_line();
+      expect_no_error(cls);
+      write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+
+      env.mem[slice_of_l(lines[0])].fail_reads(lines[0], 1, AXI_RESP_SLVERR);
+      run_op(4, OP_RD_SHARED, lines[0], o);
+      check(o.rerr == 2'b11, "read with a failed memory read did not fail");
+      exp = capture_of(longint'(lhn_addr_of(lines[0])), slice_of_l(lines[0]), 0, 1'b0, 4, int'(OP_RD_SHARED),
+                       int'(AXI_RESP_SLVERR));
+      expect_error(cls, exp, 1, '0, first, count);
+      env.mem[slice_of_l(lines[1])].fail_reads(lines[1], 1, AXI_RESP_DECERR);
+      run_op(5, OP_RD_UNIQUE, lines[1], o);
+      expect_capture_held(cls, first, count);
+      clear_error(cls);
+
+      // DECERR on a read of the I/O port
+      env.mem[slice_of_l(lines[2])].fail_reads(lines[2], 1, AXI_RESP_DECERR);
+      b = env.io.make(1'b0, lhn_addr_of(lines[2]), AXI_BURST_INCR, 5, 1, 3);
+      env.io.submit(b);
+      env.wait_burst(b);
+      check(b.slverr, "I/O read of a failed line not answered SLVERR");
+      exp = capture_of(longint'(lhn_addr_of(lines[2])), slice_of_l(lines[2]), 0, 1'b0, IO_PORT_ID, int'(OP_READ_ONCE),
+                       int'(AXI_RESP_DECERR));
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+
+      // SLVERR under an I/O partial write
+      env.mem[slice_of_l(lines[3])].fail_reads(lines[3], 1, AXI_RESP_SLVERR);
+      b = env.io.make(1'b1, lhn_addr_of(lines[3]) | 48'h8, AXI_BURST_INCR, 2, 0, 1);
+      env.io.submit(b);
+      env.wait_burst(b);
+      check(b.slverr, "I/O partial write on a failed read not answered SLVERR");
+      exp = capture_of(longint'(lhn_addr_of(lines[3])), slice_of_l(lines[3]), 0, 1'b0, IO_PORT_ID, int'(OP_WR_UNIQUE_PTL),
+                       int'(AXI_RESP_SLVERR));
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+      foreach (lines[k]) release_line(lines[k]);
+    endtask
+
+    // Dirty fills of a line's SLC set until the victim write of the line
+    // logs the class
+    task push_to_memory(lhn_laddr_t line, int cls, int salt);
+      bit [31:0] status;
+      for (int round = 0; round < 3; round++) begin
+        fill_slc_set_parallel(line, round + 3 * salt);
+        env.quiesce();
+        read_reg(REG_ERR_STATUS, status);
+        if (status[cls]) return;
+      end
+    endtask
+
+    // Memory write errors on the victim writes of dirty SLC lines
+    task err_mem_write();
+      lhn_laddr_t   lines[3];
+      lhn_capture_t exp;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      lhn_axi_resp_e resp[3] = '{AXI_RESP_SLVERR, AXI_RESP_DECERR, AXI_RESP_DECERR};
+      cls = int'(ERR_MEM_WRITE);
+      foreach (lines[k]) lines[k] = lhn_make_line(k + 1, 14'h0311 + 14'(k * 8), 28'h0E00);
+      expect_no_error(cls);
+      write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+      foreach (lines[k]) begin
+        setup(lines[k], "SLC_DIRTY");
+        env.mem[slice_of_l(lines[k])].wr_err_resp[lines[k]] = resp[k];
+      end
+
+      push_to_memory(lines[0], cls, 0);
+      exp = capture_of(longint'(lhn_addr_of(lines[0])), slice_of_l(lines[0]), 0, 1'b0, 0, 0, int'(AXI_RESP_SLVERR));
+      expect_error(cls, exp, 1, '0, first, count);
+      push_to_memory(lines[1], cls, 1);
+      expect_capture_held(cls, first, count);
+      clear_error(cls);
+      push_to_memory(lines[2], cls, 2);
+      exp = capture_of(longint'(lhn_addr_of(lines[2])), slice_of_l(lines[2]), 0, 1'b0, 0, 0, int'(AXI_RESP_DECERR));
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+      foreach (lines[k]) env.mem[slice_of_l(lines[k])].wr_err_resp.delete(lines[k]);
+    endtask
+
+    // Poisoned data reaches memory as the victim write of a poisoned SLC line
+    task err_poison_wr();
+      lhn_laddr_t   lines[2];
+      lhn_capture_t exp;
+      lhn_rn_op     o;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      cls = int'(ERR_POISON_WR);
+      foreach (lines[k]) lines[k] = lhn_make_line(2 * k, 14'h0122 + 14'(k * 16), 28'h0F00);
+      expect_no_error(cls);
+      write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+      foreach (lines[k]) begin
+        o = env.rn[4].issue_write(lines[k], 1'b1, rng.line(), '1);
+        o.wpoison = 2'b01;
+        env.wait_op(o);
+      end
+      push_to_memory(lines[0], cls, 0);
+      exp = capture_of(longint'(lhn_addr_of(lines[0])), slice_of_l(lines[0]), 0, 1'b0, 0, 0, 0);
+      expect_error(cls, exp, 1, '0, first, count);
+      push_to_memory(lines[1], cls, 1);
+      expect_capture_held(cls, first, count);
+      clear_error(cls);
+    endtask
+
+    // Protocol errors detected by a port and by a slice, and on the I/O port
+    task err_protocol();
+      lhn_laddr_t   line;
+      lhn_capture_t exp;
+      lhn_req_t     req;
+      lhn_rn_op     o;
+      lhn_rspi_t    rsp;
+      lhn_io_burst  b;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      bit [31:0]    earlier;
+      bit [31:0]    later;
+      int           cls;
+      cls  = int'(ERR_PROTOCOL);
+      line = fresh_line();
+      expect_no_error(cls);
+      write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+
+      // Port-detected: the byte address of the request
+      req        = '0;
+      req.addr   = lhn_addr_of(line) | 48'h24;
+      req.opcode = lhn_opcode_e'(4'hB);
+      req.txn_id = 6'd50;
+      read_reg(proto_count(4), earlier);
+      o = env.rn[4].issue_raw(req, 1'b1);
+      env.wait_op(o);
+      check(o.got_error, "opcode 4'hB not answered ERROR");
+      read_reg(proto_count(4), later);
+      check(later == earlier + 1, $sformatf("PROTO_COUNT[4] %0d -> %0d", earlier, later));
+      exp = capture_of(longint'(req.addr), 0, 0, 1'b0, 4, 'hB, 'h01);
+      expect_error(cls, exp, 1, '0, first, count);
+
+      // A dropped RSP in message while the capture is held
+      rsp        = '0;
+      rsp.opcode = RSPI_SNP_RESP;
+      rsp.htid   = 8'hBD;
+      env.ref_home.allow_snp_resp[3]++;
+      env.rn[3].rspi_q.push_back(rsp);
+      env.rn[3].rspi_end.push_back(null);
+      env.wait_cycles(50);
+      expect_capture_held(cls, first, count);
+      clear_error(cls);
+
+      // Slice-detected: RD_SHARED from the unique holder
+      setup(line, "UM");
+      read_reg(proto_count(1), earlier);
+      perr_read_from_owner(line);
+      read_reg(proto_count(1), later);
+      check(later == earlier + 1, $sformatf("PROTO_COUNT[1] %0d -> %0d", earlier, later));
+      exp = capture_of(longint'(lhn_addr_of(line)), slice_of_l(line), 0, 1'b0, 1, int'(OP_RD_SHARED), 'h09);
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+      release_line(line);
+
+      // Slice-detected on a message: the HTID names slice 2
+      env.ref_home.allow_snp_resp[3]++;
+      env.rn[3].rspi_q.push_back(rsp);
+      env.rn[3].rspi_end.push_back(null);
+      env.wait_cycles(50);
+      exp = capture_of(0, 2, 0, 1'b0, 3, 0, 'h0B);
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+
+      // Illegal burst on the I/O port, counted on port 16
+      read_reg(proto_count(IO_PORT_ID), earlier);
+      b = env.io.make(1'b1, lhn_addr_of(fresh_line()) | 48'h10, AXI_BURST_WRAP, 2, 2, 1);
+      b.illegal = 1'b1;
+      env.io.submit(b);
+      env.wait_burst(b);
+      check(b.slverr, "illegal I/O burst not answered SLVERR");
+      read_reg(proto_count(IO_PORT_ID), later);
+      check(later == earlier + 1, $sformatf("PROTO_COUNT[16] %0d -> %0d", earlier, later));
+      exp = capture_of(longint'(b.addr), 0, 0, 1'b0, IO_PORT_ID, -1, 'h0C);
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
     endtask
 
     // -------------------------------------------------------------------------
@@ -1694,10 +2438,17 @@ package lhn_top_test_pkg;
         env.wait_cycles(1);
       end
       foreach (ops[p]) env.wait_op(ops[p]);
+      // Completions against first acceptance, equal cycles lower port first;
+      // background traffic can delay a port's request behind its own
       inversions   = 0;
       most_retries = 0;
       foreach (ops[p]) begin
-        if (p > 0 && ops[p].first_beat_cycle <= ops[p-1].first_beat_cycle) inversions++;
+        foreach (ops[q]) begin
+          bit earlier;
+          earlier = ops[q].first_accept < ops[p].first_accept ||
+                    (ops[q].first_accept == ops[p].first_accept && q < p);
+          if (earlier && ops[p].first_beat_cycle <= ops[q].first_beat_cycle) inversions++;
+        end
         if (ops[p].retries > most_retries) most_retries = ops[p].retries;
         if (p > 0 && ops[p].first_accept != ops[p-1].first_accept + 1 && !background) begin
           fail($sformatf("arrivals not one cycle apart: port %0d at %0d, port %0d at %0d", p - 1,
