@@ -87,9 +87,11 @@ module lhn_io_desc_queue #(
   assign stage_push = bypass || fetch_pending_q;
   assign stage_in   = fetch_pending_q ? ram_read_data : in_data;
 
+  // The head is a register of its own, so the consumer's first logic starts at a flop
   lhn_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(StageDepth)
+      .WIDTH  (WIDTH),
+      .DEPTH  (StageDepth),
+      .OUT_REG(1'b1)
   ) u_stage (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -449,8 +449,9 @@ module lhn_io_write
   assign grant_in.htid = wrgo_htid;
 
   lhn_fifo #(
-      .WIDTH($bits(grant_t)),
-      .DEPTH(GrantDepth)
+      .WIDTH  ($bits(grant_t)),
+      .DEPTH  (GrantDepth),
+      .OUT_REG(1'b1)
   ) u_grant_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
