@@ -65,6 +65,12 @@ module lhn_io_write
     logic [HTID_WIDTH-1:0]    htid;
   } grant_t;
 
+  typedef struct packed {
+    logic [IO_SLOT_WIDTH-1:0]   slot;
+    logic [LINE_ADDR_WIDTH-1:0] line;
+    lhn_opcode_e                opcode;
+  } line_req_t;
+
   // Transaction table
   logic          [IO_LINE_COUNT_WIDTH-1:0] table_lines_q     [TableDepth];
   logic          [       AXI_ID_WIDTH-1:0] table_id_q        [TableDepth];
@@ -119,6 +125,10 @@ module lhn_io_write
   logic                                    issue_go;
   logic                                    issue_skip;
   logic                                    tail_free;
+  logic                                    issue_send;
+  logic                                    issue_ready;
+  line_req_t                               issue_req;
+  line_req_t                               issue_out;
 
   // Data to the home
   logic                                    grant_valid;
@@ -398,10 +408,10 @@ module lhn_io_write
   // A line without any strobe set is complete without a request
   assign issue_go = (issue_q != head_q) && slot_ready_q[issue_slot] && !issue_blocked;
   assign issue_skip = issue_go && (slot_strb_q[issue_slot] == '0);
-  assign wr_req_valid = issue_go && (slot_strb_q[issue_slot] != '0);
-  assign wr_req_slot = issue_slot;
-  assign wr_req_line = slot_line_q[issue_slot];
-  assign wr_req_opcode = (&slot_strb_q[issue_slot]) ? OP_WR_UNIQUE_FULL : OP_WR_UNIQUE_PTL;
+  assign issue_send = issue_go && (slot_strb_q[issue_slot] != '0);
+  assign issue_req.slot = issue_slot;
+  assign issue_req.line = slot_line_q[issue_slot];
+  assign issue_req.opcode = (&slot_strb_q[issue_slot]) ? OP_WR_UNIQUE_FULL : OP_WR_UNIQUE_PTL;
   assign resend_line = slot_line_q[resend_slot];
   assign resend_opcode = (&slot_strb_q[resend_slot]) ? OP_WR_UNIQUE_FULL : OP_WR_UNIQUE_PTL;
 
@@ -413,7 +423,7 @@ module lhn_io_write
       issue_q <= '0;
       tail_q  <= '0;
     end else begin
-      if ((wr_req_valid && wr_req_ready) || issue_skip) begin
+      if ((issue_send && issue_ready) || issue_skip) begin
         issue_q <= issue_q + 1'b1;
       end
       if (tail_free) begin
@@ -421,6 +431,25 @@ module lhn_io_write
       end
     end
   end
+
+  // The line request leaves from a register, because the same-ID check over
+  // the whole table ends too late for the port's request pool in the same cycle
+  lhn_skid #(
+      .WIDTH($bits(line_req_t))
+  ) u_req_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue_send),
+      .in_ready (issue_ready),
+      .in_data  (issue_req),
+      .out_valid(wr_req_valid),
+      .out_ready(wr_req_ready),
+      .out_data (issue_out)
+  );
+
+  assign wr_req_slot   = issue_out.slot;
+  assign wr_req_line   = issue_out.line;
+  assign wr_req_opcode = issue_out.opcode;
 
   // ---------------------------------------------------------------------------
   // Write data buffer
