@@ -437,7 +437,8 @@ transactions each hold the AXI state. The descriptor of each burst waits in
 a RAM queue for each unit that takes bursts in acceptance order (the W
 engine, the read splitter and the R engine). Each queue fetches ahead into a
 three-entry stage, and a burst accepted while its RAM holds none waiting goes
-straight to the stage. Write strobes are collected per line
+straight to the stage. Write line requests leave the write table from an
+output register. Write strobes are collected per line
 in the line slot before the request is issued. A write transaction waits
 until every line of the previous write with the same AWID has completed,
 and its B response follows its own last line. Read data is buffered per line
