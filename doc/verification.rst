@@ -538,3 +538,157 @@ Formal and mutants
 Formal proofs of ordering, exclusive ownership, nothing lost or duplicated
 and bounded progress, line and branch coverage, and the mutant table are
 planned and have not been started.
+
+================
+CI and test time
+================
+
+CI runs ``.ci/run`` on a clean clone, as root, with an empty home directory
+and no input. It installs the packages it uses, then runs ``make lint``,
+``make test``, ``make elab`` and ``make mutants`` in turn, and fails when any
+of them fails. Its output ends with the test count of ``make test``
+(``N passed, N failed``). A test marked ``known`` in its test list is reported
+with its result but does not fail CI.
+
+Test runs
+---------
+
+``make test`` runs every test of every test list in both simulators, as many
+at once as ``nproc`` gives but at most one per 4 GB of memory, because a
+top-level run in the second simulator can take over 4 GB. Each testbench is
+built once per simulator and shared by all its tests. Verilator builds a bench under a lock before its
+first run, and the second simulator keeps each compiled bench in a cache under
+``build/sim``. The Verilator builds are queued first, the runs in the second
+simulator next and the Verilator runs last, each group with the random tests
+ahead, so that no run waits for its build and no long run ends the queue. A
+build has a wall-clock limit of 1,800 s and a run one of 900 s, and the report
+gives the wall-clock and CPU time of every run.
+
+The Verilator build options are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Option
+     - Reason
+   * - ``--x-assign unique``, ``--x-initial unique``,
+       ``+verilator+rand+reset+2``
+     - Flops start from random values drawn from the test seed.
+   * - ``--unroll-count 32``
+     - Loops over the 64 tracker entries stay loops, which cuts the generated
+       C++ of the top-level bench from 152 MB to 99 MB.
+   * - ``--output-groups 0``
+     - The C++ files are compiled one by one rather than in one group per
+       build job, so that no single compile holds up the build.
+   * - C++ ``-O1`` for the code of the top-level bench that runs in every
+       cycle, ``-O0`` for the rest and for the unit benches
+     - ``-O1`` compiles in about 2.5 times the time of ``-O0`` and pays back
+       on the long top-level runs. The unit tests run for seconds.
+   * - gcc 14
+     - gcc 12 destroys the temporaries of a conditional expression twice when
+       they are arguments of a call that suspends, which aborts class-based
+       tests with ``free(): invalid pointer``.
+
+Most of the generated C++ of the top-level bench is the tracker entry, because
+Verilator emits separate code for each of its 256 instances. Building the
+slice once as a hierarchical block would avoid that, but Verilator refuses a
+hierarchical block with timing, which the bound checkers' sequences need.
+The options ``--x-assign fast``, ``--x-initial fast`` and ``-fno-inline`` were
+tried and change the size by about a tenth or less.
+
+In two-state simulation an asynchronous reset acts on its edge alone. The
+reset synchronizer's last flop can start low from its random value, and the
+flops it drives would then keep their random values until the first clock
+edge. The top-level testbench therefore holds the synchronized reset high
+until time 1, so that it always falls before the first clock edge. Verilator's
+``--x-initial-edge`` is not used, because it gives every clock and reset both
+edges at time 0.
+
+Random test length
+------------------
+
+Each random test runs on one seed for the traffic cycles given with
+``+cycles`` in its test list, followed by the read-back of every line it
+touched. The cycles are sized so that each seed completes at least 1,000
+requests, except rand_one_line, where every requester contends for one line
+and 8,000 cycles complete about 300. The requests completed per seed are
+given in the following table. They were counted by the reference model in
+runs in the second simulator on an earlier state of the design and tests, on
+which most of these tests still failed, so the counts will move as the design
+is fixed.
+
+=================  ======  ============  =========================================
+Test               Seed    Cycles        Requests completed
+=================  ======  ============  =========================================
+rand_coherence     101     4,000         1,899
+rand_coherence_b   102     4,000         1,918
+rand_one_line      103     8,000         320
+rand_large         104     2,000         4,695
+rand_same_set      105     8,000         1,214
+rand_backpressure  106     2,000         1,538
+rand_tracker_full  107     2,000         4,609
+rand_io_mix        108     4,000         2,516
+rand_errors        109     2,000         3,201
+rand_atomics       110     4,000         1,183
+rand_maint         111     2,000         3,543
+rand_reset         112     4,000         4,305, over three resets and a final
+                                         run
+=================  ======  ============  =========================================
+
+Mutant runs
+-----------
+
+``make mutants`` applies each row of the mutant table to its own copy of the
+sources and runs the row's unit test there, as many rows at once as ``nproc``
+gives. The mutant tests run in the second simulator, which builds a unit bench
+in a few seconds where Verilator takes about half a minute, and each of these
+tests passes there on the unmutated design. A test failure is a kill, the
+cycle watchdog included. A build error, a wall-clock time-out (300 s) or a
+missing result is no kill and fails CI. The waivers are counted once over the
+whole table, and more than two fail CI.
+
+Measured time
+-------------
+
+CI aims at ten minutes, and on a machine of 2 cores ``.ci/run`` must finish
+within 30 minutes. The complete ``.ci/run`` was started on a clean clone
+under ``taskset -c 0,1`` (2 cores), but the machine was shared and loaded,
+with a load average of 27 to 80 on its 8 cores, so that each process got a
+fraction of a core. The run had not finished ``make test`` when this was
+written, so the 30-minute limit is not yet shown to be met. The times and CPU
+times that were measured on that loaded machine are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Step
+     - Wall-clock time
+     - CPU time
+   * - ``make lint``, 2 cores
+     - 210 s
+     - not measured
+   * - Verilator build of the top-level bench, C++ ``-O0``, 2 jobs
+     - 16 min
+     - 268 s
+   * - One 2.5 MB file of that C++, at ``-O0`` and at ``-O1``
+     - not measured
+     - 7.3 s and 18.6 s
+   * - lat_slc_hit in Verilator, C++ ``-O0``
+     - 222 s
+     - 35 s
+   * - The 12 random tests in the second simulator, one thread each
+     - 69 to 212 s each
+     - 414 s in all
+   * - ``make mutants``, 2 jobs
+     - 7.5 min
+     - 158 s in the test runs
+
+From these CPU times, ``make test`` is estimated at about 2,800 s of CPU
+time, about 23 minutes on 2 idle cores, and the whole of ``.ci/run`` at
+about 26 minutes. The estimate counts the top-level Verilator build at
+``-O1`` as 460 s, the 14 unit Verilator builds as 380 s, the runs in the
+second simulator as 1,150 s and the Verilator runs as 750 s. The speed of the
+top-level bench built at ``-O1`` was not measured.
