@@ -655,10 +655,12 @@ CI aims at ten minutes, and on a machine of 2 cores ``.ci/run`` must finish
 within 30 minutes. The complete ``.ci/run`` was started on a clean clone
 under ``taskset -c 0,1`` (2 cores), but the machine was shared and loaded,
 with a load average of 27 to 80 on its 8 cores, so that each process got a
-fraction of a core. The run had not finished ``make test`` when this was
-written, so the 30-minute limit is not yet shown to be met. The times and CPU
-times that were measured on that loaded machine are given in the following
-table.
+fraction of a core. In that run the Verilator build of the top-level bench at
+``-O1`` reached its limit of 1,800 s with 52 of its 176 C++ files compiled,
+so every top-level Verilator run of it was reported as a build error, and
+the run was stopped during ``make test``. The 30-minute limit is therefore
+not yet shown to be met. The times and CPU times that were measured on the
+loaded machine are given in the following table.
 
 .. list-table::
    :header-rows: 1
