@@ -17,3 +17,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/lhn_pkg.sv" -match "*'line'*"
 
 // The package carries the whole register map and every size for software and the testbench; a unit build reads only some of them
 lint_off -rule UNUSEDPARAM -file "*/lhn_pkg.sv"
+
+// The tracker package serves the whole tracker, and a unit build of its issue and query reads only some of it
+lint_off -rule UNUSEDPARAM -file "*/lhn_trk_pkg.sv"
