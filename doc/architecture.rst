@@ -225,9 +225,13 @@ Retry and credit grants
 Retry is per class (general and eviction). A request without the resend
 flag is accepted only if its class has a free entry, no retried request of
 the class is waiting in the retry FIFO, and no granted reservation of the
-class is still unfilled. Otherwise it gets RETRY, and the slice appends the
-port number to the class's retry FIFO. A freed entry is reserved for the
-head of the matching FIFO and granted with CRD_GRANT. A freed general entry
+class that is still unfilled can be for its line. Otherwise it gets RETRY,
+and the slice appends the port number to the class's retry FIFO. The lines
+of retried requests are counted in 256 hash buckets from the retry until the
+resend is linked, and a full bucket stays set until no retried request is
+left. A request of another line therefore passes unfilled reservations, and
+the class leaves retry once its FIFO has drained. A freed entry is reserved
+for the head of the matching FIFO and granted with CRD_GRANT. A freed general entry
 goes to the eviction FIFO when the general FIFO is empty. A resend is always
 accepted into its reserved entry and is linked in grant order. A resend
 that arrives early waits unlinked until every older reservation of its class

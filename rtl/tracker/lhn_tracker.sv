@@ -142,6 +142,7 @@ module lhn_tracker
   logic              [LINE_ADDR_WIDTH-1:0]                  binv_pending_line;
   logic                                                     resend_error;
   lhn_req_msg_t                                             resend_error_req;
+  logic              [LINE_ADDR_WIDTH-1:0]                  request_line;
 
   logic              [    NUM_ENTRIES-1:0]                  pass_en;
   logic              [    NUM_ENTRIES-1:0]                  rsp_sent;
@@ -303,10 +304,14 @@ module lhn_tracker
       .resend_error_req   (resend_error_req)
   );
 
+  // The resend error record carries the request stage's message in every cycle
+  assign request_line = resend_error_req.req.addr[PA_WIDTH-1:LINE_OFFSET_WIDTH];
+
   lhn_trk_grant u_grant (
       .clk             (clk),
       .rst_n           (rst_n),
       .entry_view      (entry_view),
+      .request_line    (request_line),
       .retry_push_valid(retry_push_valid),
       .retry_push_class(retry_push_class),
       .retry_push_id   (retry_push_id),

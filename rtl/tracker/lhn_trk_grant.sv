@@ -13,6 +13,9 @@ module lhn_trk_grant
     // Entry state
     input lhn_trk_view_t [NUM_ENTRIES-1:0] entry_view,
 
+    // Line of the request in the request stage, retried or tested for acceptance
+    input logic [LINE_ADDR_WIDTH-1:0] request_line,
+
     // Retried requests and their RETRY messages
     input logic                                retry_push_valid,
     input lhn_retry_class_e                    retry_push_class,
@@ -38,31 +41,46 @@ module lhn_trk_grant
 
   localparam int unsigned LinkDepth = NUM_ENTRIES;
   localparam int unsigned LinkCountWidth = $clog2(LinkDepth + 1);
+  localparam int unsigned Buckets = 256;
+  localparam int unsigned BucketWidth = $clog2(Buckets);
+  localparam int unsigned BucketCountWidth = 3;
+  localparam int unsigned PendingWidth = $clog2(NUM_CLASSES * RETRY_FIFO_DEPTH + 1);
+  localparam logic [BucketCountWidth-1:0] BucketFull = '1;
 
-  logic              [NUM_CLASSES-1:0]                     fifo_push;
-  logic              [NUM_CLASSES-1:0]                     fifo_pop;
-  logic              [NUM_CLASSES-1:0]                     fifo_head_valid;
-  lhn_trk_retry_id_t [NUM_CLASSES-1:0]                     fifo_head_id;
-  logic              [NUM_CLASSES-1:0]                     fifo_empty;
+  logic              [ NUM_CLASSES-1:0]                       fifo_push;
+  logic              [ NUM_CLASSES-1:0]                       fifo_pop;
+  logic              [ NUM_CLASSES-1:0]                       fifo_head_valid;
+  lhn_trk_retry_id_t [ NUM_CLASSES-1:0]                       fifo_head_id;
+  logic              [ NUM_CLASSES-1:0]                       fifo_empty;
 
-  logic              [NUM_CLASSES-1:0]                     link_push;
-  logic              [NUM_CLASSES-1:0]                     link_in_ready;
-  logic              [NUM_CLASSES-1:0]                     link_out_valid;
-  logic              [NUM_CLASSES-1:0][   ENTRY_WIDTH-1:0] link_out_entry;
-  logic              [NUM_CLASSES-1:0][LinkCountWidth-1:0] link_count;
-  logic              [NUM_CLASSES-1:0]                     link_full;
-  logic              [NUM_CLASSES-1:0]                     link_empty;
-  logic                                                    unused_link_state;
+  logic              [ NUM_CLASSES-1:0]                       link_push;
+  logic              [ NUM_CLASSES-1:0]                       link_in_ready;
+  logic              [ NUM_CLASSES-1:0]                       link_out_valid;
+  logic              [ NUM_CLASSES-1:0][     ENTRY_WIDTH-1:0] link_out_entry;
+  logic              [ NUM_CLASSES-1:0][  LinkCountWidth-1:0] link_count;
+  logic              [ NUM_CLASSES-1:0]                       link_full;
+  logic              [ NUM_CLASSES-1:0]                       link_empty;
+  logic                                                       unused_link_state;
 
-  logic              [NUM_ENTRIES-1:0]                     is_free;
-  logic              [NUM_ENTRIES-1:0]                     free_general;
-  logic              [NUM_ENTRIES-1:0]                     evict_pool_free;
-  logic              [NUM_CLASSES-1:0]                     class_ready;
-  logic              [NUM_CLASSES-1:0]                     class_can;
-  logic                                                    turn_q;
-  lhn_retry_class_e                                        chosen;
-  logic              [NUM_ENTRIES-1:0]                     chosen_entry;
-  logic                                                    granting;
+  logic              [ NUM_ENTRIES-1:0]                       is_free;
+  logic              [ NUM_ENTRIES-1:0]                       free_general;
+  logic              [ NUM_ENTRIES-1:0]                       evict_pool_free;
+  logic              [ NUM_CLASSES-1:0]                       class_ready;
+  logic              [ NUM_CLASSES-1:0]                       class_can;
+  logic                                                       turn_q;
+  lhn_retry_class_e                                           chosen;
+  logic              [ NUM_ENTRIES-1:0]                       chosen_entry;
+  logic                                                       granting;
+
+  logic              [     Buckets-1:0][BucketCountWidth-1:0] bucket_count_q;
+  logic              [PendingWidth-1:0]                       pending_q;
+  logic                                                       pending_add;
+  logic                                                       pending_remove;
+  logic              [     Buckets-1:0]                       bucket_add;
+  logic              [     Buckets-1:0]                       bucket_remove;
+  logic              [ NUM_CLASSES-1:0]                       link_from_park;
+  logic              [ NUM_CLASSES-1:0][ LINE_ADDR_WIDTH-1:0] linked_line;
+  logic                                                       line_pending;
 
   // ---------------------------------------------------------------------------
   // Per-class queues
@@ -103,13 +121,89 @@ module lhn_trk_grant
 
     assign link_head_valid[class_index] = link_out_valid[class_index];
     assign link_head_entry[class_index] = link_out_entry[class_index];
-    assign retry_waiting[class_index] = !fifo_empty[class_index] || !link_empty[class_index];
+    assign retry_waiting[class_index] = !fifo_empty[class_index] ||
+                                        (!link_empty[class_index] && line_pending);
     assign class_ready[class_index]     = fifo_head_valid[class_index] && link_in_ready[class_index] &&
                                           grant_ready;
   end
 
   // The link FIFOs hold at most one index per entry, so their counts are not needed
   assign unused_link_state = ^{link_count, link_full};
+
+  // ---------------------------------------------------------------------------
+  // Lines of retried requests
+  // ---------------------------------------------------------------------------
+
+  // A newcomer must not link ahead of an older retried request of its line, but
+  // one of another line may go while granted reservations are still unfilled.
+  // Holding every newcomer back then would keep the class in retry for as long
+  // as newcomers keep arriving, and double the REQ traffic. The lines of
+  // retried requests are counted per hash bucket from the retry to the link.
+  function automatic logic [BucketWidth-1:0] bucket_of(input logic [LINE_ADDR_WIDTH-1:0] line);
+    logic [BucketWidth-1:0] bucket;
+    bucket = '0;
+    for (int bit_index = 0; bit_index < LINE_ADDR_WIDTH; bit_index++) begin
+      bucket[bit_index%BucketWidth] ^= line[bit_index];
+    end
+    return bucket;
+  endfunction
+
+  // A parked reservation links from its entry, any other from the request stage
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      link_from_park[class_index] =
+          (entry_view[link_head_entry[class_index]].phase == PHASE_PARKED);
+      linked_line[class_index] = link_from_park[class_index] ?
+          entry_view[link_head_entry[class_index]].req.line_addr : request_line;
+    end
+  end
+
+  always_comb begin
+    bucket_add    = '0;
+    bucket_remove = '0;
+    if (retry_push_valid) begin
+      bucket_add[bucket_of(request_line)] = 1'b1;
+    end
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if (link_pop[class_index]) begin
+        bucket_remove[bucket_of(linked_line[class_index])] = 1'b1;
+      end
+    end
+  end
+
+  assign pending_add    = retry_push_valid;
+  assign pending_remove = |link_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else if (pending_add != pending_remove) begin
+      pending_q <= pending_add ? pending_q + 1'b1 : pending_q - 1'b1;
+    end
+  end
+
+  // Both classes never link in one cycle, so a bucket moves by one at most. A
+  // full bucket stops counting and stays in use until every retried request
+  // has linked, which keeps it from reading empty too early.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bucket_count_q <= '0;
+    end else if ((pending_q == PendingWidth'(1)) && pending_remove && !pending_add) begin
+      bucket_count_q <= '0;
+    end else begin
+      for (int bucket = 0; bucket < Buckets; bucket++) begin
+        if (bucket_count_q[bucket] == BucketFull) begin
+          bucket_count_q[bucket] <= BucketFull;
+        end else if (bucket_add[bucket] && !bucket_remove[bucket]) begin
+          bucket_count_q[bucket] <= bucket_count_q[bucket] + 1'b1;
+        end else if (!bucket_add[bucket] && bucket_remove[bucket]) begin
+          bucket_count_q[bucket] <= bucket_count_q[bucket] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign line_pending = (bucket_count_q[bucket_of(request_line)] != '0);
 
   // ---------------------------------------------------------------------------
   // Grant choice

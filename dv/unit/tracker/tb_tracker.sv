@@ -306,6 +306,7 @@ module tb_tracker;
   event_item_t       completion_q     [            $];
   arrival_t          arrivals         [            $];
   int                model_waiting    [            2];
+  int                model_unfilled   [            2] [ $];
   int                model_fifo       [            2] [ $];
   int                grants_seen      [            2] [ $];
   int                retried_q        [           34] [ $];
@@ -1305,35 +1306,8 @@ module tb_tracker;
   // Retry model, resolved in arrival order
   // ---------------------------------------------------------------------------
 
-  function automatic void resolve_arrivals();
-    while (arrivals.size() != 0) begin
-      arrival_t head;
-      int t;
-      head = arrivals[0];
-      t    = head.txn;
-      if (!head.known && txns[t].presented) begin
-        head.known = 1'b1;
-      end
-      if (!head.known) begin
-        break;
-      end
-      void'(arrivals.pop_front());
-      if (head.resend) begin
-        model_waiting[txns[t].cls]--;
-      end else if (head.retry) begin
-        model_waiting[txns[t].cls]++;
-        model_fifo[txns[t].cls].push_back(txns[t].port);
-      end else begin
-        accepted_count++;
-        if (model_waiting[txns[t].cls] != 0) begin
-          fail($sformatf(
-               "txn %0d accepted while %0d retried requests of its class wait",
-               t,
-               model_waiting[txns[t].cls]
-               ));
-        end
-      end
-    end
+  // Grants pair with the retried requests in FIFO order
+  function automatic void match_grants();
     for (int cls = 0; cls < 2; cls++) begin
       while ((model_fifo[cls].size() != 0) && (grants_seen[cls].size() != 0)) begin
         int expected;
@@ -1348,6 +1322,58 @@ module tb_tracker;
         end
       end
     end
+  endfunction
+
+  // A newcomer waits behind every retried request of its class that has no
+  // grant yet, and behind a granted one of its own line until that one is
+  // resent. It may pass a granted request of another line.
+  function automatic void resolve_arrivals();
+    while (arrivals.size() != 0) begin
+      arrival_t head;
+      int t;
+      head = arrivals[0];
+      t    = head.txn;
+      if (!head.known && txns[t].presented) begin
+        head.known = 1'b1;
+      end
+      if (!head.known) begin
+        break;
+      end
+      void'(arrivals.pop_front());
+      match_grants();
+      if (head.resend) begin
+        model_waiting[txns[t].cls]--;
+        foreach (model_unfilled[txns[t].cls][index]) begin
+          if (model_unfilled[txns[t].cls][index] == t) begin
+            model_unfilled[txns[t].cls].delete(index);
+            break;
+          end
+        end
+      end else if (head.retry) begin
+        model_waiting[txns[t].cls]++;
+        model_fifo[txns[t].cls].push_back(txns[t].port);
+        model_unfilled[txns[t].cls].push_back(t);
+      end else begin
+        accepted_count++;
+        if (model_fifo[txns[t].cls].size() != 0) begin
+          fail($sformatf(
+               "txn %0d accepted while %0d retried requests of its class wait for a grant",
+               t,
+               model_fifo[txns[t].cls].size()
+               ));
+        end
+        foreach (model_unfilled[txns[t].cls][index]) begin
+          if (txns[model_unfilled[txns[t].cls][index]].line == txns[t].line) begin
+            fail($sformatf(
+                 "txn %0d accepted ahead of retried txn %0d of its line",
+                 t,
+                 model_unfilled[txns[t].cls][index]
+                 ));
+          end
+        end
+      end
+    end
+    match_grants();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -2035,6 +2061,7 @@ module tb_tracker;
     live_txn.delete();
     for (int cls = 0; cls < 2; cls++) begin
       model_fifo[cls].delete();
+      model_unfilled[cls].delete();
       grants_seen[cls].delete();
     end
     for (int index = 0; index < 34; index++) begin
