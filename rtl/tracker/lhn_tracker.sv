@@ -39,7 +39,10 @@ module lhn_tracker
     // Passes and results
     output logic             trk_pipe_pass_valid,
     output lhn_pass_t        trk_pipe_pass,
+    // The busy report is read by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lhn_pipe_busy_t   pipe_trk_busy,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             pipe_trk_result_valid,
     input  lhn_pass_result_t pipe_trk_result,
 
@@ -341,7 +344,6 @@ module lhn_tracker
       .new_valid          (new_valid),
       .new_entry          (new_entry),
       .new_req            (new_req),
-      .pipe_trk_busy      (pipe_trk_busy),
       .pass_en            (pass_en),
       .trk_pipe_pass_valid(trk_pipe_pass_valid),
       .trk_pipe_pass      (trk_pipe_pass)

@@ -9,31 +9,37 @@ module lhn_tracker_chk
 #(
     parameter int unsigned RESERVE_BOUND = 20000
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            init_done,
-    input logic                            trk_fab_req_ready,
-    input logic                            trk_fab_rsp_valid,
-    input lhn_rspo_msg_t                   trk_fab_rsp,
-    input logic                            fab_trk_rsp_ready,
-    input logic                            trk_dout_valid,
-    input lhn_dat_t                        trk_dout,
-    input logic                            dout_trk_ready,
-    input logic                            trk_da_wr_valid,
-    input lhn_da_wr_t                      trk_da_wr,
-    input logic                            da_trk_wr_ready,
-    input logic                            trk_mem_wr_valid,
-    input lhn_wbb_wr_t                     trk_mem_wr,
-    input logic                            mem_trk_wr_ready,
-    input logic                            pipe_trk_result_valid,
-    input logic          [ENTRY_WIDTH-1:0] pipe_trk_result_entry,
-    input logic                            trk_pipe_binv_avail,
-    input logic                            pipe_trk_binv_valid,
-    input lhn_trk_view_t [NUM_ENTRIES-1:0] entry_view,
-    input logic          [NUM_ENTRIES-1:0] take_en,
-    input logic          [NUM_ENTRIES-1:0] reserve_en,
-    input logic          [NUM_ENTRIES-1:0] link_en,
-    input logic          [NUM_ENTRIES-1:0] pass_en
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             init_done,
+    input logic                             trk_fab_req_ready,
+    input logic                             trk_fab_rsp_valid,
+    input lhn_rspo_msg_t                    trk_fab_rsp,
+    input logic                             fab_trk_rsp_ready,
+    input logic                             trk_dout_valid,
+    input lhn_dat_t                         trk_dout,
+    input logic                             dout_trk_ready,
+    input logic                             trk_da_wr_valid,
+    input lhn_da_wr_t                       trk_da_wr,
+    input logic                             da_trk_wr_ready,
+    input logic                             trk_mem_wr_valid,
+    input lhn_wbb_wr_t                      trk_mem_wr,
+    input logic                             mem_trk_wr_ready,
+    input logic                             pipe_trk_result_valid,
+    input logic           [ENTRY_WIDTH-1:0] pipe_trk_result_entry,
+    input logic                             trk_pipe_binv_avail,
+    input logic                             pipe_trk_binv_valid,
+    input lhn_trk_view_t  [NUM_ENTRIES-1:0] entry_view,
+    input logic           [NUM_ENTRIES-1:0] take_en,
+    input logic           [NUM_ENTRIES-1:0] reserve_en,
+    input logic           [NUM_ENTRIES-1:0] link_en,
+    input logic           [NUM_ENTRIES-1:0] pass_en,
+    input logic                             trk_pipe_pass_valid,
+    // A pass is checked by its line only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lhn_pass_t                        trk_pipe_pass,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input lhn_pipe_busy_t                   pipe_trk_busy
 );
 
   localparam logic [NUM_ENTRIES-1:0] MaintPool = pool_mask(MAINT_FIRST, MAINT_ENTRIES);
@@ -47,6 +53,7 @@ module lhn_tracker_chk
   logic        [NUM_ENTRIES-1:0] bad_pool;
   logic        [NUM_ENTRIES-1:0] reserve_overdue;
   int unsigned                   reserved_cycles [NUM_ENTRIES];
+  logic                          pass_hazard;
 
   // ---------------------------------------------------------------------------
   // Chain and pool state
@@ -131,6 +138,18 @@ module lhn_tracker_chk
     end
   end
 
+  // A pass meets the pipeline's busy report of the cycle it is presented in
+  always_comb begin
+    pass_hazard = pipe_trk_busy.bank_block[bank_of(trk_pipe_pass.line_addr)];
+    for (int slot = 0; slot < PIPE_BUSY_SLOTS; slot++) begin
+      if (pipe_trk_busy.set_valid[slot] && (pipe_trk_busy.set[slot] == slc_set_of(
+              trk_pipe_pass.line_addr
+          ))) begin
+        pass_hazard = 1'b1;
+      end
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
 
@@ -198,6 +217,15 @@ module lhn_tracker_chk
     else $error("entry %0d reserved for %0d cycles without its resend", index, RESERVE_BOUND);
   end
 
+  // An immediate assertion of one expression, which a formal run can also take
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_pass_clear :
+      assert (!(trk_pipe_pass_valid && pass_hazard))
+      else $error("tracker issued a pass to a busy set or a blocked bank");
+    end
+  end
+
   a_one_pass :
   assert property ($onehot0(pass_en))
   else $error("more than one pass issued in a cycle");
@@ -258,5 +286,8 @@ bind lhn_tracker lhn_tracker_chk u_lhn_tracker_chk (
     .take_en              (take_en),
     .reserve_en           (reserve_en),
     .link_en              (link_en),
-    .pass_en              (pass_en)
+    .pass_en              (pass_en),
+    .trk_pipe_pass_valid  (trk_pipe_pass_valid),
+    .trk_pipe_pass        (trk_pipe_pass),
+    .pipe_trk_busy        (pipe_trk_busy)
 );

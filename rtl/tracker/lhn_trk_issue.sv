@@ -20,79 +20,66 @@ module lhn_trk_issue
     input logic         [ENTRY_WIDTH-1:0] new_entry,
     input lhn_trk_req_t                   new_req,
 
-    // Sets and banks the pipeline cannot take
-    input lhn_pipe_busy_t pipe_trk_busy,
-
     // Issue
     output logic      [NUM_ENTRIES-1:0] pass_en,
     output logic                        trk_pipe_pass_valid,
     output lhn_pass_t                   trk_pipe_pass
 );
 
-  // Passes that left the pass register in the two preceding cycles
-  localparam int unsigned IssuedDepth = 2;
-
-  logic           [NUM_ENTRIES-1:0]                    is_lookup;
-  logic           [NUM_ENTRIES-1:0]                    is_complete;
-  logic           [NUM_ENTRIES-1:0]                    busy;
-  logic           [NUM_ENTRIES-1:0]                    ready;
-  logic           [NUM_ENTRIES-1:0]                    ready_complete;
-  logic           [NUM_ENTRIES-1:0]                    request;
-  logic           [NUM_ENTRIES-1:0]                    grant;
-  logic                                                grant_valid;
-  logic           [ENTRY_WIDTH-1:0]                    grant_index;
-  logic                                                new_busy;
-  logic                                                bypass;
-  lhn_trk_view_t                                       grant_view;
-  logic                                                pass_valid_d;
-  lhn_pass_t                                           pass_d;
-  logic                                                pass_valid_q;
-  lhn_pass_t                                           pass_q;
-  logic           [IssuedDepth-1:0]                    issued_valid_q;
-  logic           [IssuedDepth-1:0][SLC_SET_WIDTH-1:0] issued_set_q;
-  lhn_pipe_busy_t                                      next_busy;
-  logic                                                unused_new_fields;
+  logic          [    NUM_ENTRIES-1:0] is_lookup;
+  logic          [    NUM_ENTRIES-1:0] is_complete;
+  logic          [    NUM_ENTRIES-1:0] busy;
+  logic          [    NUM_ENTRIES-1:0] ready;
+  logic          [    NUM_ENTRIES-1:0] ready_complete;
+  logic          [    NUM_ENTRIES-1:0] request;
+  logic          [    NUM_ENTRIES-1:0] grant;
+  logic                                grant_valid;
+  logic          [    ENTRY_WIDTH-1:0] grant_index;
+  logic                                new_busy;
+  logic                                bypass;
+  lhn_trk_view_t                       grant_view;
+  logic                                pass_valid_d;
+  lhn_pass_t                           pass_d;
+  logic                                pass_valid_q;
+  lhn_pass_t                           pass_q;
+  logic          [  SLC_SET_WIDTH-1:0] pass_set;
+  logic                                first_valid_q;
+  logic          [  SLC_SET_WIDTH-1:0] first_set_q;
+  logic                                second_valid_q;
+  logic          [     BANK_WIDTH-1:0] second_bank_q;
+  logic          [LINE_ADDR_WIDTH-1:0] line_next         [NUM_ENTRIES];
+  logic          [    NUM_ENTRIES-1:0] early_busy_d;
+  logic          [    NUM_ENTRIES-1:0] early_busy_q;
+  logic                                unused_new_fields;
 
   // ---------------------------------------------------------------------------
-  // Busy report of the next cycle
+  // Passes in flight
   // ---------------------------------------------------------------------------
 
   // A pass picked now reaches the pipeline from the pass register in the next
-  // cycle, so it is checked against the busy report of that cycle and not the
-  // current one. That report holds the pass register and the passes issued in
+  // cycle, so it is checked against the pipeline's busy report of that cycle.
+  // That report holds the sets of the pass register and of the passes issued in
   // the two preceding cycles, and blocks the bank of the older of those two,
-  // whose P4 write would meet the new pass's P1 read.
+  // whose P4 write would meet the new pass's P1 read. The set is the low part of
+  // the line address, so a bank match covers that pass's set as well.
+  assign pass_set = slc_set_of(pass_q.line_addr);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issued_valid_q <= '0;
+      first_valid_q  <= 1'b0;
+      second_valid_q <= 1'b0;
     end else begin
-      issued_valid_q <= {issued_valid_q[IssuedDepth-2:0], pass_valid_q};
+      first_valid_q  <= pass_valid_q;
+      second_valid_q <= first_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pass_valid_q) begin
-      issued_set_q[0] <= slc_set_of(pass_q.line_addr);
+      first_set_q <= pass_set;
     end
-    for (int slot = 1; slot < IssuedDepth; slot++) begin
-      if (issued_valid_q[slot-1]) begin
-        issued_set_q[slot] <= issued_set_q[slot-1];
-      end
-    end
-  end
-
-  // The set is the low part of the line address, so it also gives the bank
-  always_comb begin
-    next_busy              = '0;
-    next_busy.set_valid[0] = pass_valid_q;
-    next_busy.set[0]       = slc_set_of(pass_q.line_addr);
-    for (int slot = 0; slot < IssuedDepth; slot++) begin
-      next_busy.set_valid[slot+1] = issued_valid_q[slot];
-      next_busy.set[slot+1]       = issued_set_q[slot];
-    end
-    if (issued_valid_q[IssuedDepth-1]) begin
-      next_busy.bank_block = NUM_BANKS'(1) <<
-          bank_of(LINE_ADDR_WIDTH'(issued_set_q[IssuedDepth-1]));
+    if (first_valid_q) begin
+      second_bank_q <= first_set_q[BANK_WIDTH-1:0];
     end
   end
 
@@ -100,29 +87,31 @@ module lhn_trk_issue
   // Set and bank masking
   // ---------------------------------------------------------------------------
 
-  function automatic logic report_hit(input logic [LINE_ADDR_WIDTH-1:0] line,
-                                      input lhn_pipe_busy_t report);
-    logic hit;
-    hit = report.bank_block[bank_of(line)];
-    for (int slot = 0; slot < PIPE_BUSY_SLOTS; slot++) begin
-      hit = hit || (report.set_valid[slot] && (report.set[slot] == slc_set_of(line)));
-    end
-    return hit;
-  endfunction
-
-  function automatic logic set_busy(input logic [LINE_ADDR_WIDTH-1:0] line,
-                                    input lhn_pipe_busy_t next_report,
-                                    input lhn_pipe_busy_t current_report);
-    return report_hit(line, next_report) || report_hit(line, current_report);
-  endfunction
-
-  // The pipeline's current report is honoured as well, so that a set or bank it
-  // holds beyond the stage timing above also blocks the pick
+  // The compares with the two older passes are made a cycle early and
+  // registered, which keeps them off the pick. An entry linked now takes its
+  // line from the link request.
   always_comb begin
     for (int index = 0; index < NUM_ENTRIES; index++) begin
-      is_lookup[index]   = (entry_view[index].phase == PHASE_LOOKUP);
+      line_next[index] = link_en[index] ? new_req.line_addr : entry_view[index].req.line_addr;
+      early_busy_d[index] = (pass_valid_q && (slc_set_of(line_next[index]) == pass_set)) ||
+          (first_valid_q && (bank_of(line_next[index]) == first_set_q[BANK_WIDTH-1:0]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_busy_q <= '0;
+    end else begin
+      early_busy_q <= early_busy_d;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < NUM_ENTRIES; index++) begin
+      is_lookup[index] = (entry_view[index].phase == PHASE_LOOKUP);
       is_complete[index] = (entry_view[index].phase == PHASE_COMPLETE);
-      busy[index]        = set_busy(entry_view[index].req.line_addr, next_busy, pipe_trk_busy);
+      busy[index] = early_busy_q[index] ||
+          (pass_valid_q && (slc_set_of(entry_view[index].req.line_addr) == pass_set));
     end
   end
 
@@ -154,8 +143,14 @@ module lhn_trk_issue
   );
 
   // A head linked this cycle is younger than every entry, so it goes only when no other is ready
-  assign new_busy = set_busy(new_req.line_addr, next_busy, pipe_trk_busy);
-  assign bypass   = !grant_valid && new_valid && !new_busy;
+  assign new_busy = (pass_valid_q && (slc_set_of(
+      new_req.line_addr
+  ) == pass_set)) || (first_valid_q && (slc_set_of(
+      new_req.line_addr
+  ) == first_set_q)) || (second_valid_q && (bank_of(
+      new_req.line_addr
+  ) == second_bank_q));
+  assign bypass = !grant_valid && new_valid && !new_busy;
 
   always_comb begin
     grant_view = '0;

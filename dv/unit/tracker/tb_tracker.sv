@@ -10,6 +10,7 @@ module tb_tracker;
   localparam int WatchdogCycles = 20000;
   localparam int ResultLatency = 4;
   localparam int HistoryCycles = 8;
+  localparam int PipeWriteDelay = 3;
   localparam int MaxTxns = 8192;
   localparam logic [1:0] SliceId = 2'd1;
 
@@ -326,7 +327,6 @@ module tb_tracker;
   // Pass history for the set and bank checks, indexed by cycle modulo the history
   bit                hist_valid       [HistoryCycles];
   logic        [9:0] hist_set         [HistoryCycles];
-  logic        [3:0] hist_block       [HistoryCycles];
   int                wake_wbb_cycle;
   int                wake_da_cycle;
 
@@ -358,7 +358,6 @@ module tb_tracker;
   bit                 knob_hold;
   int                 issued;
   int                 knob_replay_wake;
-  int                 knob_block_percent;
   int                 knob_error_plan;
   bit                 raw_ack;
   logic         [5:0] raw_ack_entry;
@@ -834,16 +833,22 @@ module tb_tracker;
       return;
     end
 
-    // No pass on a set in flight or on a blocked bank
-    for (int back = 1; back <= 5; back++) begin
+    // No pass on a set that an older pass writes after this one reads, and no
+    // P1 read in the cycle of an older pass's P4 write on the same bank
+    for (int back = 1; back <= PipeWriteDelay; back++) begin
       logic [2:0] old;
       old = 3'((now - back + HistoryCycles) % HistoryCycles);
-      if (hist_valid[old] && (hist_set[old] == pass.line_addr[9:0])) begin
+      if ((now - back >= 0) && hist_valid[old] && (hist_set[old] == pass.line_addr[9:0])) begin
         fail($sformatf("pass on set %0d while a pass on it is in flight", pass.line_addr[9:0]));
       end
-    end
-    if (hist_block[3'((now-1+HistoryCycles)%HistoryCycles)][pass.line_addr[1:0]]) begin
-      fail($sformatf("pass on blocked bank %0d", pass.line_addr[1:0]));
+      if ((back == PipeWriteDelay) && (now - back >= 0) && hist_valid[old] &&
+          (hist_set[old][1:0] == pass.line_addr[1:0])) begin
+        fail($sformatf(
+             "pass on bank %0d meets the write of the pass %0d cycles before",
+             pass.line_addr[1:0],
+             back
+             ));
+      end
     end
     slot             = 3'(now % HistoryCycles);
     hist_valid[slot] = 1'b1;
@@ -1774,18 +1779,22 @@ module tb_tracker;
       end
     end
 
-    // Busy sets: passes of the last four cycles, and a random blocked bank
+    // Busy report of the next cycle, as the pipeline gives it: the sets of the
+    // passes in P1 to P3 and the bank of the one in P3
     begin
-      lhn_pipe_busy_t value;
+      lhn_pipe_busy_t       value;
+      logic           [2:0] oldest;
       value = '0;
-      for (int back = 0; back < PIPE_BUSY_SLOTS; back++) begin
+      for (int back = 0; back < PipeWriteDelay; back++) begin
         logic [2:0] slot;
         slot                  = 3'((now - back + HistoryCycles) % HistoryCycles);
         value.set_valid[back] = hist_valid[slot] && (now - back >= 0);
         value.set[back]       = hist_set[slot];
       end
-      value.bank_block = chance(knob_block_percent) ? 4'(1 << rand_range(0, 3)) : 4'h0;
-      hist_block[3'(next%HistoryCycles)] = value.bank_block;
+      oldest = 3'((now - PipeWriteDelay + 1 + HistoryCycles) % HistoryCycles);
+      if (value.set_valid[PipeWriteDelay-1]) begin
+        value.bank_block = 4'(1 << hist_set[oldest][1:0]);
+      end
       busy <= value;
     end
 
@@ -1924,7 +1933,6 @@ module tb_tracker;
     end
     for (int slot = 0; slot < HistoryCycles; slot++) begin
       hist_valid[slot] = 1'b0;
-      hist_block[slot] = '0;
       hist_set[slot]   = '0;
     end
     for (int index = 0; index < 64; index++) begin
@@ -1962,7 +1970,6 @@ module tb_tracker;
     knob_mix              = 0;
     knob_hold             = 1'b0;
     knob_replay_wake      = -1;
-    knob_block_percent    = 15;
     knob_error_plan       = 0;
   endtask
 
@@ -2122,7 +2129,6 @@ module tb_tracker;
     knob_replay_percent = 0;
     knob_wake_percent   = 0;
     knob_rsp_ready      = 100;
-    knob_block_percent  = 0;
     for (int round = 0; round < 40; round++) begin
       int index;
       int valid_cycle;

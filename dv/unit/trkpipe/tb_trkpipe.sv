@@ -87,7 +87,6 @@ module tb_trkpipe;
       .new_valid          (new_valid),
       .new_entry          (new_entry),
       .new_req            (new_req),
-      .pipe_trk_busy      (pipe_trk_busy),
       .pass_en            (pass_en),
       .trk_pipe_pass_valid(trk_pipe_pass_valid),
       .trk_pipe_pass      (trk_pipe_pass)
@@ -318,19 +317,9 @@ module tb_trkpipe;
     ));
   endfunction
 
-  // The tracker may also hold a pick that the pipeline's current report names,
-  // which covers one cycle more of each rule, but never more than that
+  // The tracker holds a pick exactly when the pass would meet one in flight
   function automatic bit may_hold(logic [LINE_ADDR_WIDTH-1:0] line, int now);
-    if (unsafe_at(line, now + 1)) return 1;
-    if (shown(now - SetHold) && (set_of(shown_line[slot_of(now-SetHold)]) == set_of(line)))
-      return 1;
-    return shown(
-        now - BankDistance
-    ) && (bank_in(
-        shown_line[slot_of(now-BankDistance)]
-    ) == bank_in(
-        line
-    ));
+    return unsafe_at(line, now + 1);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -731,8 +720,8 @@ module tb_trkpipe;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     void'($urandom(seed));
 
-    rst_n               = 1'b0;
-    cfg_pipe_cfg        = '0;
+    rst_n        = 1'b0;
+    cfg_pipe_cfg = '0;
     for (int index = 0; index < NUM_ENTRIES; index++) entry_view[index] = '0;
     link_en             = '0;
     claim_block         = '0;
