@@ -98,9 +98,13 @@ The units are listed in the following table. Each unit is a directory under
      - Atomic ALU on one line, old-value return
    * - Configuration and RAS
      - cfg
-     - 1 block, 4 walkers
+     - 1
      - APB4 registers, syndrome capture, counters, interrupt, error
-       injection, maintenance walk
+       injection, maintenance registers
+   * - Maintenance walker
+     - maint
+     - 4
+     - Set walk, issue hold, CLEAN and CLEAN_INV requests, write drain
    * - Slice top
      - slice
      - 4
@@ -451,7 +455,8 @@ transactions each hold the AXI state. The descriptor of each burst waits in
 a RAM queue for each unit that takes bursts in acceptance order (the W
 engine, the read splitter and the R engine). Each queue fetches ahead into a
 three-entry stage, and a burst accepted while its RAM holds none waiting goes
-straight to the stage. Write strobes are collected per line
+straight to the stage. Write line requests leave the write table from an
+output register. Write strobes are collected per line
 in the line slot before the request is issued. A write transaction waits
 until every line of the previous write with the same AWID has completed,
 and its B response follows its own last line. Read data is buffered per line
@@ -461,27 +466,66 @@ slot and returned in AR order per ARID.
 Errors, RAS and maintenance
 ===========================
 
-Every slice reports events from five sources (SF, tags, data, memory and
-tracker protocol checks), and every port reports its protocol errors. The
-configuration block captures the first event of each class, counts events
-per class and protocol errors per port, and drives one level interrupt from
-the status and enable registers. Injection corrupts the next code word that
-an armed slice writes to the chosen array.
+Every slice reports events from the SF, the tags, the data array, the memory
+master, the snoop engine and the tracker's four protocol checks, and every
+port reports its protocol errors. Each source has its own registered lane to
+the configuration block, which counts every lane in every cycle. The memory
+master queues its events and holds its B and W channels while the queue is
+full, so no event is lost. The configuration block captures the first event
+of each class, counts events per class and protocol errors per port, and
+drives one level interrupt from the status and enable registers. Injection
+corrupts the next code word that an armed slice writes to the chosen array.
 
 An uncorrectable SF or SLC tag error invalidates the way and is fatal,
 because the lines the way tracked are no longer coherent or their dirty data
 is lost.
 
-Maintenance runs on all four slices at once, each with its own walker and
-the two maintenance entries of its tracker. Each slice walks its 1,024 SLC
-set indices. For index t it reads SLC set t and SF sets t and t + 1,024 in
-back-to-back passes under one set-hazard hold, and creates a CLEAN or
-CLEAN_INV entry for every valid line in the range found there or recorded
-in those sets by a live tracker entry. A line that moves between the SLC and
-a private cache is therefore seen at its one walk. A slice reports done when
-its walk has finished and every write that was then in its write-back
-buffer or write table has its B response. Done and the interrupt follow the
-last slice.
+Maintenance runs on all four slices at once, each with its own walker
+(``lhn_maint_walk``) and the two maintenance entries of its tracker, so it
+never takes a general, eviction or back-invalidation entry. Each slice walks
+its 1,024 SLC set indices in 256 groups of four, one index per bank, under
+one hold per group. For index t the walker issues two walk passes, one
+reading SLC set t with SF set t and one reading SF set t + 1,024. The four
+first passes of a group go before its four second passes, so each second
+pass finds its set already out of the hazard stages and the group takes 14
+cycles on an idle slice. The pipeline gives a walk pass no table row and
+hands the corrected ways it read to the walker in P3.
+
+The hold stops the lookups of the group in the tracker. Entries of the group
+that have already looked up may still issue their completion passes, and
+the walker issues its first pass only once the tracker reports none of them
+left, so every line that such an entry was moving between the SLC and a
+private cache is recorded in one of the arrays when they are read. A dirty
+line that migrates during the walk is therefore found at its one walk. The
+walk passes themselves are muxed into the pipeline in a cycle that the
+tracker leaves idle. After three cycles without one the walker stops the
+tracker's picks until its pass has gone, and two cycles after each walk pass
+it blocks the picks to the pass's bank, whose P1 read would meet the walk
+pass's P4 write.
+
+The two reads of an index fill its candidate list of 48 lines (16 SLC ways
+and 32 SF ways), one list per bank. CLEAN keeps the dirty SLC lines and the
+SF lines in state O or U, and CLEAN_INV and FLUSH keep every valid line. One
+candidate a cycle is checked against the range and offered to the tracker,
+which links it as a CLEAN or CLEAN_INV entry behind any older entry of its
+line. The next group starts once the lists are empty, while the last
+entries are still running.
+
+When every index has been walked and both maintenance entries are free, the
+walker marks the drain set of the memory interface, which holds every write
+table entry then valid (each line in the write-back buffer has one) and
+loses each entry as its B response is taken. The slice reports done when the
+drain set is empty. Writes that enter afterwards do not delay it, so done
+comes in bounded time under traffic. Done and the interrupt follow the last
+slice.
+
+Two simpler schemes are unsound. Making an entry also for every line held
+by a live tracker entry of the set needs a list of up to 64 lines per
+index, and the line of an entry that frees before the walker has read its
+address is lost. Waiting for those entries under the hold needs no list.
+Issuing the two passes of an index back to back breaks the set-hazard rule,
+because the first pass holds its set until it leaves P3, so the four first
+passes of a group fill those cycles instead.
 
 ========================
 Reset and initialization

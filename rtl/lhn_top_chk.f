@@ -9,4 +9,5 @@
 -f rtl/atomic/atomic_chk.f
 -f rtl/data/data_chk.f
 -f rtl/mem/mem_chk.f
+-f rtl/maint/maint_chk.f
 -f rtl/slice/slice_chk.f

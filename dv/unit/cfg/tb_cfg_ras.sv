@@ -86,6 +86,7 @@ module tb_cfg_ras;
   int                    seed;
   int                    errors;
   int                    accesses;
+  int                    wait_states;
 
   logic                  model_irq_en;
   logic           [10:0] model_status;
@@ -99,6 +100,8 @@ module tb_cfg_ras;
   logic           [ 3:0] model_inj_pending;
   logic           [ 1:0] model_maint_op;
   logic           [ 3:0] model_slice_busy;
+  logic                  model_refused;
+  logic           [12:0] model_progress;
   logic           [ 3:0] model_slice_done;
   logic           [31:6] model_base_lo;
   logic           [15:0] model_base_hi;
@@ -125,6 +128,8 @@ module tb_cfg_ras;
     model_inj_pending = '0;
     model_maint_op    = '0;
     model_slice_busy  = '0;
+    model_refused     = 1'b0;
+    model_progress    = '0;
     model_slice_done  = '0;
     model_base_lo     = '0;
     model_base_hi     = '0;
@@ -163,6 +168,34 @@ module tb_cfg_ras;
     return 1'b0;
   endfunction
 
+  // Fields that each class captures, from the capture field table; the others read zero
+  function automatic lhn_ras_event_t defined_fields(input lhn_ras_event_t record);
+    lhn_ras_event_t kept;
+    kept = record;
+    case (record.err_class)
+      ERR_MEM_READ, ERR_PROTOCOL: begin
+        kept.set = '0;
+        kept.way = '0;
+      end
+      ERR_MEM_WRITE: begin
+        kept.set    = '0;
+        kept.way    = '0;
+        kept.port   = '0;
+        kept.opcode = lhn_opcode_e'('0);
+      end
+      ERR_POISON_WR: begin
+        kept.syndrome = '0;
+        kept.set      = '0;
+        kept.way      = '0;
+        kept.port     = '0;
+        kept.opcode   = lhn_opcode_e'('0);
+      end
+      default: begin
+      end
+    endcase
+    return kept;
+  endfunction
+
   // Expected read value; a capture block may hold any event of its first cycle
   function automatic logic read_matches(input logic [11:0] addr, input logic [31:0] value);
     logic [31:0] expected;
@@ -190,7 +223,9 @@ module tb_cfg_ras;
       };
       AddrMaintCtrl: expected = {30'b0, model_maint_op};
       AddrMaintStatus:
-      expected = {20'b0, model_slice_done, model_slice_busy, 2'b0, all_done, maint_busy};
+      expected = {
+        7'b0, model_progress, model_slice_done, model_slice_busy, 1'b0, model_refused, all_done, maint_busy
+      };
       AddrBaseLo: expected = {model_base_lo, 6'b0};
       AddrBaseHi: expected = {16'b0, model_base_hi};
       AddrLimLo: expected = {model_lim_lo, 6'b0};
@@ -212,7 +247,7 @@ module tb_cfg_ras;
           candidates = model_capture[class_index];
           foreach (candidates[index]) begin
             lhn_ras_event_t record;
-            record = candidates[index];
+            record = defined_fields(candidates[index]);
             case (addr[3:2])
               2'd0: expected = record.addr[31:0];
               2'd1: expected = {16'b0, record.addr[47:32]};
@@ -247,8 +282,9 @@ module tb_cfg_ras;
     @(negedge clk);
     penable = 1'b1;
     @(posedge clk);
-    if (!pready) begin
-      fail("PREADY low in an access phase");
+    while (!pready) begin
+      wait_states++;
+      @(posedge clk);
     end
     read_data = prdata;
     error     = pslverr;
@@ -286,6 +322,9 @@ module tb_cfg_ras;
         model_inj_pending = data[0] ? data[7:4] : 4'b0;
       end
       AddrMaintCtrl: begin
+        if (busy && data[4]) begin
+          model_refused = 1'b1;
+        end
         if (busy || (data[4] && ((data[1:0] == 2'd3) || (slice_init != 4'hF)))) begin
           return 1'b1;
         end
@@ -293,6 +332,8 @@ module tb_cfg_ras;
         if (data[4]) begin
           model_slice_busy = 4'hF;
           model_slice_done = 4'h0;
+          model_refused    = 1'b0;
+          model_progress   = '0;
         end
       end
       AddrBaseLo: begin
@@ -427,6 +468,11 @@ module tb_cfg_ras;
           end
         end
         slice_status[slice].maint_busy <= slice_running[slice];
+        if (!rst_n || slice_cfg[slice].maint_start) begin
+          slice_status[slice].maint_walked <= '0;
+        end else if (finished) begin
+          slice_status[slice].maint_walked <= 11'(SLC_SETS);
+        end
         slice_status[slice].maint_done <= maint_level_mode ? !slice_running[slice] : finished;
       end
     end
@@ -530,6 +576,45 @@ module tb_cfg_ras;
     rst_n = 1'b1;
     // Reset ends at the next rising edge, and the setup phase is the cycle after it
     @(negedge clk);
+  endtask
+
+  // The setup phase falls in the last cycle of reset, as it does behind the
+  // reset synchronizer of the top level. The access phase takes one wait state.
+  task automatic run_setup_in_reset(input logic [11:0] addr);
+    int waited;
+    rst_n = 1'b0;
+    model_reset();
+    repeat (2) @(negedge clk);
+    if (pready !== 1'b0) begin
+      fail("PREADY high in reset");
+    end
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = addr;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    waited  = 0;
+    @(posedge clk);
+    while (!pready) begin
+      waited++;
+      if (waited > 1) begin
+        fail("access phase after a setup in reset waits more than one cycle");
+        break;
+      end
+      @(posedge clk);
+    end
+    if (waited != 1) begin
+      fail($sformatf("access phase after a setup in reset took %0d wait states", waited));
+    end
+    if (pslverr || !read_matches(addr, prdata)) begin
+      fail($sformatf("access after a setup in reset read %08h, pslverr %0b", prdata, pslverr));
+    end
+    accesses++;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
   endtask
 
   task automatic check_irq();
@@ -708,6 +793,7 @@ module tb_cfg_ras;
       repeat (6) @(posedge clk);
       model_slice_busy = 4'h0;
       model_slice_done = 4'hF;
+      model_progress   = 13'(NUM_SLICES * SLC_SETS);
       model_status[NUM_ERR_CLASSES] = 1'b1;
       check_read(AddrMaintStatus);
       check_read(AddrErrStatus);
@@ -729,6 +815,7 @@ module tb_cfg_ras;
     rst_n            = 1'b0;
     errors           = 0;
     accesses         = 0;
+    wait_states      = 0;
     slice_init       = '0;
     slice_running    = '0;
     maint_level_mode = 1'b0;
@@ -762,6 +849,14 @@ module tb_cfg_ras;
     @(negedge clk);
     reset_block();
     check_read(AddrMaintStatus);
+    if (wait_states != 0) begin
+      fail($sformatf("%0d wait states outside reset", wait_states));
+    end
+
+    // A setup phase while the block is still in reset
+    run_setup_in_reset(AddrId);
+    run_setup_in_reset(AddrIrqEnable);
+    check_all_registers();
 
     $display("%0d APB accesses", accesses);
     if (errors != 0) begin
