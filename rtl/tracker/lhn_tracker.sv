@@ -39,7 +39,10 @@ module lhn_tracker
     // Passes and results
     output logic             trk_pipe_pass_valid,
     output lhn_pass_t        trk_pipe_pass,
+    // The busy report is read by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lhn_pipe_busy_t   pipe_trk_busy,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             pipe_trk_result_valid,
     input  lhn_pass_result_t pipe_trk_result,
 
@@ -183,6 +186,7 @@ module lhn_tracker
   logic              [LINE_ADDR_WIDTH-1:0]                  binv_pending_line;
   logic                                                     resend_error;
   lhn_req_msg_t                                             resend_error_req;
+  logic              [LINE_ADDR_WIDTH-1:0]                  request_line;
 
   logic              [    NUM_ENTRIES-1:0]                  pass_en;
   logic              [    NUM_ENTRIES-1:0]                  rsp_sent;
@@ -362,10 +366,14 @@ module lhn_tracker
       .resend_error_req    (resend_error_req)
   );
 
+  // The resend error record carries the request stage's message in every cycle
+  assign request_line = resend_error_req.req.addr[PA_WIDTH-1:LINE_OFFSET_WIDTH];
+
   lhn_trk_grant u_grant (
       .clk             (clk),
       .rst_n           (rst_n),
       .entry_view      (entry_view),
+      .request_line    (request_line),
       .retry_push_valid(retry_push_valid),
       .retry_push_class(retry_push_class),
       .retry_push_id   (retry_push_id),
@@ -395,7 +403,6 @@ module lhn_tracker
       .new_valid          (new_valid),
       .new_entry          (new_entry),
       .new_req            (new_req),
-      .pipe_trk_busy      (pipe_trk_busy),
       .pass_en            (pass_en),
       .trk_pipe_pass_valid(trk_pipe_pass_valid),
       .trk_pipe_pass      (trk_pipe_pass)

@@ -10,6 +10,7 @@ module tb_tracker;
   localparam int WatchdogCycles = 20000;
   localparam int ResultLatency = 4;
   localparam int HistoryCycles = 8;
+  localparam int PipeWriteDelay = 3;
   localparam int MaxTxns = 8192;
   localparam logic [1:0] SliceId = 2'd1;
   // Port that the failed forwards of the error plan snoop
@@ -400,6 +401,7 @@ module tb_tracker;
   event_item_t       completion_q     [            $];
   arrival_t          arrivals         [            $];
   int                model_waiting    [            2];
+  int                model_unfilled   [            2] [ $];
   int                model_fifo       [            2] [ $];
   int                grants_seen      [            2] [ $];
   int                retried_q        [           34] [ $];
@@ -419,7 +421,6 @@ module tb_tracker;
   // Pass history for the set and bank checks, indexed by cycle modulo the history
   bit                hist_valid       [HistoryCycles];
   logic        [9:0] hist_set         [HistoryCycles];
-  logic        [3:0] hist_block       [HistoryCycles];
   int                wake_wbb_cycle;
   int                wake_da_cycle;
 
@@ -451,7 +452,6 @@ module tb_tracker;
   bit                 knob_hold;
   int                 issued;
   int                 knob_replay_wake;
-  int                 knob_block_percent;
   int                 knob_error_plan;
   bit                 raw_ack;
   logic         [5:0] raw_ack_entry;
@@ -1187,16 +1187,22 @@ module tb_tracker;
       return;
     end
 
-    // No pass on a set in flight or on a blocked bank
-    for (int back = 1; back <= 5; back++) begin
+    // No pass on a set that an older pass writes after this one reads, and no
+    // P1 read in the cycle of an older pass's P4 write on the same bank
+    for (int back = 1; back <= PipeWriteDelay; back++) begin
       logic [2:0] old;
       old = 3'((now - back + HistoryCycles) % HistoryCycles);
-      if (hist_valid[old] && (hist_set[old] == pass.line_addr[9:0])) begin
+      if ((now - back >= 0) && hist_valid[old] && (hist_set[old] == pass.line_addr[9:0])) begin
         fail($sformatf("pass on set %0d while a pass on it is in flight", pass.line_addr[9:0]));
       end
-    end
-    if (hist_block[3'((now-1+HistoryCycles)%HistoryCycles)][pass.line_addr[1:0]]) begin
-      fail($sformatf("pass on blocked bank %0d", pass.line_addr[1:0]));
+      if ((back == PipeWriteDelay) && (now - back >= 0) && hist_valid[old] &&
+          (hist_set[old][1:0] == pass.line_addr[1:0])) begin
+        fail($sformatf(
+             "pass on bank %0d meets the write of the pass %0d cycles before",
+             pass.line_addr[1:0],
+             back
+             ));
+      end
     end
     slot             = 3'(now % HistoryCycles);
     hist_valid[slot] = 1'b1;
@@ -1711,35 +1717,8 @@ module tb_tracker;
   // Retry model, resolved in arrival order
   // ---------------------------------------------------------------------------
 
-  function automatic void resolve_arrivals();
-    while (arrivals.size() != 0) begin
-      arrival_t head;
-      int t;
-      head = arrivals[0];
-      t    = head.txn;
-      if (!head.known && txns[t].presented) begin
-        head.known = 1'b1;
-      end
-      if (!head.known) begin
-        break;
-      end
-      void'(arrivals.pop_front());
-      if (head.resend) begin
-        model_waiting[txns[t].cls]--;
-      end else if (head.retry) begin
-        model_waiting[txns[t].cls]++;
-        model_fifo[txns[t].cls].push_back(txns[t].port);
-      end else begin
-        accepted_count++;
-        if (model_waiting[txns[t].cls] != 0) begin
-          fail($sformatf(
-               "txn %0d accepted while %0d retried requests of its class wait",
-               t,
-               model_waiting[txns[t].cls]
-               ));
-        end
-      end
-    end
+  // Grants pair with the retried requests in FIFO order
+  function automatic void match_grants();
     for (int cls = 0; cls < 2; cls++) begin
       while ((model_fifo[cls].size() != 0) && (grants_seen[cls].size() != 0)) begin
         int expected;
@@ -1754,6 +1733,58 @@ module tb_tracker;
         end
       end
     end
+  endfunction
+
+  // A newcomer waits behind every retried request of its class that has no
+  // grant yet, and behind a granted one of its own line until that one is
+  // resent. It may pass a granted request of another line.
+  function automatic void resolve_arrivals();
+    while (arrivals.size() != 0) begin
+      arrival_t head;
+      int t;
+      head = arrivals[0];
+      t    = head.txn;
+      if (!head.known && txns[t].presented) begin
+        head.known = 1'b1;
+      end
+      if (!head.known) begin
+        break;
+      end
+      void'(arrivals.pop_front());
+      match_grants();
+      if (head.resend) begin
+        model_waiting[txns[t].cls]--;
+        foreach (model_unfilled[txns[t].cls][index]) begin
+          if (model_unfilled[txns[t].cls][index] == t) begin
+            model_unfilled[txns[t].cls].delete(index);
+            break;
+          end
+        end
+      end else if (head.retry) begin
+        model_waiting[txns[t].cls]++;
+        model_fifo[txns[t].cls].push_back(txns[t].port);
+        model_unfilled[txns[t].cls].push_back(t);
+      end else begin
+        accepted_count++;
+        if (model_fifo[txns[t].cls].size() != 0) begin
+          fail($sformatf(
+               "txn %0d accepted while %0d retried requests of its class wait for a grant",
+               t,
+               model_fifo[txns[t].cls].size()
+               ));
+        end
+        foreach (model_unfilled[txns[t].cls][index]) begin
+          if (txns[model_unfilled[txns[t].cls][index]].line == txns[t].line) begin
+            fail($sformatf(
+                 "txn %0d accepted ahead of retried txn %0d of its line",
+                 t,
+                 model_unfilled[txns[t].cls][index]
+                 ));
+          end
+        end
+      end
+    end
+    match_grants();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -2169,18 +2200,22 @@ module tb_tracker;
       end
     end
 
-    // Busy sets: passes of the last four cycles, and a random blocked bank
+    // Busy report of the next cycle, as the pipeline gives it: the sets of the
+    // passes in P1 to P3 and the bank of the one in P3
     begin
-      lhn_pipe_busy_t value;
+      lhn_pipe_busy_t       value;
+      logic           [2:0] oldest;
       value = '0;
-      for (int back = 0; back < PIPE_BUSY_SLOTS; back++) begin
+      for (int back = 0; back < PipeWriteDelay; back++) begin
         logic [2:0] slot;
         slot                  = 3'((now - back + HistoryCycles) % HistoryCycles);
         value.set_valid[back] = hist_valid[slot] && (now - back >= 0);
         value.set[back]       = hist_set[slot];
       end
-      value.bank_block = chance(knob_block_percent) ? 4'(1 << rand_range(0, 3)) : 4'h0;
-      hist_block[3'(next%HistoryCycles)] = value.bank_block;
+      oldest = 3'((now - PipeWriteDelay + 1 + HistoryCycles) % HistoryCycles);
+      if (value.set_valid[PipeWriteDelay-1]) begin
+        value.bank_block = 4'(1 << hist_set[oldest][1:0]);
+      end
       busy <= value;
     end
 
@@ -2337,7 +2372,6 @@ module tb_tracker;
     end
     for (int slot = 0; slot < HistoryCycles; slot++) begin
       hist_valid[slot] = 1'b0;
-      hist_block[slot] = '0;
       hist_set[slot]   = '0;
     end
     for (int index = 0; index < 64; index++) begin
@@ -2375,7 +2409,6 @@ module tb_tracker;
     knob_mix              = 0;
     knob_hold             = 1'b0;
     knob_replay_wake      = -1;
-    knob_block_percent    = 15;
     knob_error_plan       = 0;
   endtask
 
@@ -2475,6 +2508,7 @@ module tb_tracker;
     live_txn.delete();
     for (int cls = 0; cls < 2; cls++) begin
       model_fifo[cls].delete();
+      model_unfilled[cls].delete();
       grants_seen[cls].delete();
     end
     for (int index = 0; index < 34; index++) begin
@@ -2535,7 +2569,6 @@ module tb_tracker;
     knob_replay_percent = 0;
     knob_wake_percent   = 0;
     knob_rsp_ready      = 100;
-    knob_block_percent  = 0;
     for (int round = 0; round < 40; round++) begin
       int index;
       int valid_cycle;
