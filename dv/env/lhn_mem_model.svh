@@ -266,7 +266,11 @@ class lhn_mem_model;
           end
         end
         reads_done++;
-        if (cur_r.failed) read_errors++;
+        if (cur_r.failed) begin
+          read_errors++;
+          lhn_log::info(2, $sformatf("memory %0d: read of line %0s ID %0d failed", slice, lhn_addr_str(cur_r.line),
+                                     cur_r.id));
+        end
         ref_home.on_mem_read(slice, cur_r.id, cur_r.line, cur_r.failed);
         cur_r = null;
       end
