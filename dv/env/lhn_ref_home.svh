@@ -942,7 +942,10 @@ class lhn_ref_home;
     first = 0;
     foreach (rec.past_cycle[i]) if (rec.past_cycle[i] < op.start) first = i;
     for (int i = first; i < rec.past.size(); i++) legal.push_back(rec.past[i]);
-    expanded(rec, rec.view.sf == SF_I, now_values);
+    // An I/O write whose snoops have been answered may land before the
+    // reference sees it end, because its data write sends no message
+    expanded(rec, rec.view.sf == SF_I || (rec.act != null && rec.act.kind inside {AK_IO_WRITE, AK_UNKNOWN}),
+             now_values);
     foreach (now_values[i]) legal.push_back(now_values[i]);
     foreach (op.once_values[i]) legal.push_back(op.once_values[i]);
     ok = 1'b0;
