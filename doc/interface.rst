@@ -338,7 +338,7 @@ The APB4 slave and the interrupt are given in the following table.
    * - ``hn_apb_pready``
      - out
      - ``logic``
-     - Ready, high in every access phase
+     - Ready (section 12.1)
    * - ``hn_apb_prdata``
      - out
      - ``logic [31:0]``
@@ -1450,15 +1450,16 @@ the following table.
      - ERROR with that txn_id. The outstanding request continues.
      - PROTOCOL, TXN_ID_REUSE
    * - resend = 1 with no retried request of that txn_id
-     - port
+     - port or slice
      - ERROR
      - PROTOCOL, RESEND_NO_RETRY
    * - DAT in beat that no transaction of the port expects
      - port
      - Dropped
      - PROTOCOL, DAT_UNEXPECTED
-   * - COMP_ACK that no transaction of the port expects
-     - port
+   * - COMP_ACK that no transaction of the port expects, or whose tracker
+       entry waits for none
+     - port or slice
      - Dropped
      - PROTOCOL, ACK_UNEXPECTED
    * - RD_SHARED or RD_UNIQUE from the recorded owner (row R10)
@@ -1629,11 +1630,12 @@ read as zero and ignore writes.
 APB access
 ----------
 
-The APB port has no wait states. ``hn_apb_pready`` is high in every access
-phase, so each transfer takes one setup cycle and one access cycle. Read data
-and ``hn_apb_pslverr`` are valid in the access phase. No register has a side
-effect on read. ``apb_hn_pstrb`` and ``apb_hn_pprot`` are ignored, and each
-write writes all 32 bits of the register.
+An access whose setup phase is sampled while the block is out of reset has no
+wait states. ``hn_apb_pready`` is then high in its access phase, so the
+transfer takes one setup cycle and one access cycle. Read data and
+``hn_apb_pslverr`` are valid in the cycle in which ``hn_apb_pready`` is high.
+No register has a side effect on read. ``apb_hn_pstrb`` and ``apb_hn_pprot``
+are ignored, and each write writes all 32 bits of the register.
 
 The cases that answer with ``hn_apb_pslverr`` high are listed in the following
 table. An access that is answered with an error changes no register, and a
@@ -1659,10 +1661,14 @@ read that is answered with an error returns zero.
 Writes to read-only registers and fields are ignored and answered without an
 error.
 
-The APB port accepts an access in the first cycle after reset. Reset ends at
-the first rising edge of ``clk`` at which ``rst_n`` is sampled high. A setup
-phase may be driven in the cycle that follows that edge, and its access phase
-completes with ``hn_apb_pready`` high one cycle later. The write takes effect
+The registers leave reset two cycles after ``rst_n`` is sampled high, because
+``rst_n`` passes through the internal reset synchronizer, and
+``hn_apb_pready`` is low until then. An access phase that follows a setup
+phase sampled in reset is held with ``hn_apb_pready`` low until the first
+clock edge after the registers have left reset, and completes one cycle later
+with correct read data. Reset ends at the first rising edge of ``clk`` at
+which ``rst_n`` is sampled high. A setup phase driven in the cycle that
+follows that edge therefore takes exactly one wait state. A write takes effect
 at the edge that ends the access phase, while the slices may still be
 initializing.
 
@@ -1731,7 +1737,7 @@ on ``apb_hn_paddr``. The index c runs over the ten error classes of section
      - MAINT_STATUS
      - RO
      - 0x0000_0000
-     - Maintenance busy and done
+     - Maintenance busy, done, refusal and progress
    * - 0x038
      - MAINT_BASE_LO
      - RW
@@ -1974,8 +1980,11 @@ not named are zero.
    * - POISON_WR
      - ADDR, SLICE.
    * - PROTOCOL
-     - PORT, OPCODE and ADDR of the offending request (zero for a DAT or RSP
-       message), SLICE for slice-detected errors, SYNDROME = cause code.
+     - SYNDROME = cause code, PORT of the port that sent the offending
+       request or message, OPCODE and ADDR of the request or transaction
+       concerned, and SLICE for slice-detected errors. OPCODE and ADDR are
+       zero for a DAT or RSP message dropped by a port and for
+       SNP_RESP_UNEXP, whose SLICE is the slice named by its HTID.
 
 The protocol error cause codes are given in the following table. Section 10
 describes each error and its response.
@@ -2036,7 +2045,8 @@ The operations are given in the following table, with the OP encoding of
 ==  ==========  =============================================================
 OP  Name        Effect on each line in the range
 ==  ==========  =============================================================
-0   CLEAN       Dirty data is written to memory. Copies stay valid.
+0   CLEAN       Dirty data is written to memory. Copies in the private caches
+                stay valid.
 1   CLEAN_INV   Dirty data is written to memory, and every copy in the SLC
                 and in the private caches is invalidated.
 2   FLUSH       CLEAN_INV of all lines. The range is ignored.
@@ -2075,6 +2085,12 @@ The fields of the maintenance registers are given in the following table.
      - RO
      - AND of SLICE_DONE. Cleared by START.
    * - MAINT_STATUS
+     - 2
+     - REFUSED
+     - RO
+     - A write of START = 1 was refused because BUSY was 1. Cleared by an
+       accepted START.
+   * - MAINT_STATUS
      - 7:4
      - SLICE_BUSY
      - RO
@@ -2084,6 +2100,12 @@ The fields of the maintenance registers are given in the following table.
      - SLICE_DONE
      - RO
      - Slice s has finished the operation. Cleared by START.
+   * - MAINT_STATUS
+     - 24:12
+     - PROGRESS
+     - RO
+     - Set indices walked, summed over the four slices (0 to 4,096).
+       Cleared by START.
    * - MAINT_BASE_LO
      - 31:6
      - BASE
@@ -2107,19 +2129,45 @@ The fields of the maintenance registers are given in the following table.
 
 The range holds the lines whose byte address A satisfies BASE <= A < LIMIT.
 The range is empty when LIMIT <= BASE, and an operation on an empty range
-finishes without touching a line. The last line of the address space
+walks no set index and touches no line. The last line of the address space
 (0xFFFF_FFFF_FFC0) can be reached only by FLUSH.
 
-A write of START = 1 sets SLICE_BUSY to 0xF, clears SLICE_DONE and DONE, and
-starts the operation with the OP value of the same write. A slice clears its
-SLICE_BUSY bit and sets its SLICE_DONE bit when its walk has finished and
-every memory write that was in its write-back buffer or write table at that
-moment has received its B response. ERR_STATUS.MAINT_DONE is set in the
-cycle in which DONE becomes 1. While BUSY is 1 the maintenance registers
-cannot be written (section 12.1), so the operation runs with the range and
-OP that were written before START. Section 8.6 gives the effect of the CLEAN
-and CLEAN_INV transactions on each line, and section 9 their ordering
-against other traffic.
+A write of START = 1 sets SLICE_BUSY to 0xF, clears SLICE_DONE, DONE,
+REFUSED and PROGRESS, and starts the operation with the OP value of the same
+write. While BUSY is 1 the maintenance registers cannot be written (section
+12.1), so the operation runs with the range and OP that were written before
+START. A write of START = 1 in that time is answered with an error and sets
+REFUSED.
+
+Each slice walks its 1,024 SLC set indices in groups of four consecutive
+indices, one in each bank, starting with indices 0 to 3. For set index t it
+reads SLC set t and SF sets t and t + 1,024, and makes one maintenance
+transaction for each line found there that lies in the range. CLEAN takes
+every dirty SLC line and every SF line in state O or U. CLEAN_INV and FLUSH
+take every valid line. A line found in both the SLC and the SF gets two
+transactions, and the second finds nothing left to do. Section 8.6 gives the
+effect of the CLEAN and CLEAN_INV transactions on each line, and section 9
+their ordering against other traffic.
+
+Requests to the set indices of a group wait before their lookup from the
+start of the group's walk until its sets have been read. The sets are read
+only once every request that had already looked up in the group has
+finished, so a line on its way between the SLC and a private cache is found
+where it lands. Requests to the other set indices keep flowing.
+
+The walk uses two pipeline passes per set index, the four first passes of a
+group followed by its four second passes. A walk pass takes an issue cycle
+that no request uses and that the pipeline's set and bank rules allow. A
+walk pass that has waited three cycles for one stops the issue of requests
+until it has gone, which takes at most three cycles. A slice therefore walks
+at most four set indices in 14 cycles, and a slice without traffic or lines
+to clean finishes a walk of all 1,024 set indices in 3,584 to 3,684 cycles.
+
+A slice clears its SLICE_BUSY bit and sets its SLICE_DONE bit when it has
+walked every set index, every transaction it made has finished, and every
+memory write that was in its write-back buffer or write table at that moment
+has received its B response. ERR_STATUS.MAINT_DONE is set in the cycle in
+which DONE becomes 1.
 
 ========================
 Reset and initialization
@@ -2134,23 +2182,28 @@ cached lines and the memory masters forget their outstanding AXI
 transactions. A reset of the block alone, while requesters keep lines, is
 not supported. Data in memory is kept, and dirty data in the SLC is lost.
 
-While ``rst_n`` is low, all valid outputs, all credit outputs, AWREADY,
-WREADY, ARREADY, BREADY and RREADY of all AXI ports, and ``hn_irq`` are
-low. ``hn_apb_pready`` is high.
+No port accepts or completes a transfer while the logic behind it is in
+reset. ``rst_n`` resets the whole block asynchronously, and the block leaves
+reset two cycles after ``rst_n`` is sampled high. From the cycle in which
+``rst_n`` falls until the block has left reset, all valid outputs, all credit
+outputs, AWREADY, WREADY, ARREADY, BREADY and RREADY of all AXI ports,
+``hn_apb_pready`` and ``hn_irq`` are low. A transfer in progress when
+``rst_n`` falls is abandoned, and the master must start it again after
+reset.
 
 After reset each slice writes all SF, SLC tag and pseudo-LRU sets invalid,
 the four banks in parallel, which takes 512 cycles. The SLC data array is
 not cleared. Until all slices have finished, no credit is returned, the I/O
 port keeps AWREADY, WREADY and ARREADY low, and the memory masters issue
-nothing. INIT_STATUS shows the progress and reads 0xF no later than 600
-cycles after reset ends. The first credit pulse of each link comes within 20
-cycles after INIT_STATUS has become 0xF, and the initial credits follow as
-in section 4.1.
+nothing and keep BREADY and RREADY low. INIT_STATUS shows the progress and
+reads 0xF no later than 600 cycles after reset ends. The first credit pulse
+of each link comes within 20 cycles after INIT_STATUS has become 0xF, and
+the initial credits follow as in section 4.1.
 
-The APB port accepts an access in the first cycle after reset, as given in
-section 12.1. An injection armed during initialization applies to the first
-write after it, and a maintenance start is refused until initialization has
-finished.
+The APB port takes an access in the first cycle after reset, with the wait
+state given in section 12.1. An injection armed during initialization
+applies to the first write after it, and a maintenance start is refused
+until initialization has finished.
 
 ===================
 Performance targets

@@ -44,8 +44,10 @@ module lhn_cfg_ras
   localparam int StatusBits = NUM_ERR_CLASSES + 1;
   localparam int MaintDoneBit = NUM_ERR_CLASSES;
   localparam int CounterWidth = 32;
-  localparam int ClassIncrWidth = 8;
-  localparam int PortIncrWidth = 5;
+  localparam int SliceRecords = NUM_SLICES * SLICE_EVT_SOURCES;
+  localparam int PortEventsMax = (1 << EVENT_COUNT_WIDTH) - 1;
+  localparam int ClassIncrWidth = $clog2(SliceRecords + NUM_PORTS * PortEventsMax + 1);
+  localparam int PortIncrWidth = $clog2(SliceRecords + PortEventsMax + 1);
 
   localparam logic [StatusBits-1:0] IrqEnableReset = StatusBits'((1 << ERR_SF_UNCORR)
                                                                | (1 << ERR_TAG_UNCORR));
@@ -65,6 +67,9 @@ module lhn_cfg_ras
   localparam int InjMaskLsb = 4;
   localparam int InjPendingLsb = 8;
   localparam int MaintStartBit = 4;
+  localparam int MaintRefusedBit = 2;
+  localparam int MaintProgressLsb = 12;
+  localparam int ProgressWidth = SLC_SET_WIDTH + 3;
   localparam logic [1:0] InjArrayReserved = 2'd3;
   localparam logic [1:0] MaintOpReserved = 2'd3;
 
@@ -84,6 +89,8 @@ module lhn_cfg_ras
   logic                                                                    rdata_en;
   logic           [                APB_DATA_WIDTH-1:0]                     rdata_q;
   logic                                                                    slverr_q;
+  logic                                                                    pready_q;
+  logic                                                                    apb_done;
   logic                                                                    write_en;
   logic                                                                    unused_apb;
 
@@ -129,6 +136,10 @@ module lhn_cfg_ras
   logic           [                    NUM_SLICES-1:0]                     slice_finish;
   logic                                                                    all_done_q;
   logic                                                                    maint_busy;
+  logic                                                                    busy_start_q;
+  logic                                                                    maint_refused_q;
+  logic           [                    NUM_SLICES-1:0][   SLC_SET_WIDTH:0] maint_walked_q;
+  logic           [                 ProgressWidth-1:0]                     maint_progress;
   logic           [APB_DATA_WIDTH-1:LINE_OFFSET_WIDTH]                     base_lo_q;
   logic           [       PA_WIDTH-APB_DATA_WIDTH-1:0]                     base_hi_q;
   logic           [APB_DATA_WIDTH-1:LINE_OFFSET_WIDTH]                     lim_lo_q;
@@ -142,6 +153,7 @@ module lhn_cfg_ras
   logic           [               NUM_ERR_CLASSES-1:0][  CounterWidth-1:0] err_count_q;
   logic           [                     NUM_PORTS-1:0][  CounterWidth-1:0] proto_count_q;
   lhn_ras_event_t [               NUM_ERR_CLASSES-1:0]                     capture_q;
+  lhn_ras_event_t [               NUM_ERR_CLASSES-1:0]                     capture_d;
   logic           [               NUM_ERR_CLASSES-1:0]                     capture_en;
 
   // ---------------------------------------------------------------------------
@@ -149,7 +161,9 @@ module lhn_cfg_ras
   // ---------------------------------------------------------------------------
 
   // Decode and read data are taken in the setup phase and held in flops for
-  // the access phase, so the outputs leave the block from flops
+  // the access phase, so the outputs leave the block from flops. A setup
+  // phase that fell while the block was still in reset is decoded in its
+  // access phase instead, which then takes one wait state.
   assign apb_setup  = apb_hn_psel && !apb_hn_penable;
   assign apb_access = apb_hn_psel && apb_hn_penable;
   assign apb_write  = apb_hn_pwrite;
@@ -223,10 +237,12 @@ module lhn_cfg_ras
       end
       REG_MAINT_CTRL:    read_data = APB_DATA_WIDTH'(maint_op_q);
       REG_MAINT_STATUS: begin
-        read_data[0]             = maint_busy;
-        read_data[1]             = all_done_q;
-        read_data[4+:NUM_SLICES] = slice_busy_q;
-        read_data[8+:NUM_SLICES] = slice_done_q;
+        read_data[0]                               = maint_busy;
+        read_data[1]                               = all_done_q;
+        read_data[MaintRefusedBit]                 = maint_refused_q;
+        read_data[4+:NUM_SLICES]                   = slice_busy_q;
+        read_data[8+:NUM_SLICES]                   = slice_done_q;
+        read_data[MaintProgressLsb+:ProgressWidth] = maint_progress;
       end
       REG_MAINT_BASE_LO: read_data = {base_lo_q, LINE_OFFSET_WIDTH'(0)};
       REG_MAINT_BASE_HI: read_data = APB_DATA_WIDTH'(base_hi_q);
@@ -267,7 +283,8 @@ module lhn_cfg_ras
     endcase
   end
 
-  assign rdata_en = apb_setup;
+  assign rdata_en = apb_setup || (apb_access && !pready_q);
+  assign apb_done = apb_access && pready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,15 +296,24 @@ module lhn_cfg_ras
     end
   end
 
-  assign hn_apb_pready    = 1'b1;
-  assign hn_apb_prdata    = rdata_q;
-  assign hn_apb_pslverr   = slverr_q;
+  // PREADY is low in reset, so no transfer completes before the block can take it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready_q <= 1'b0;
+    end else if (rdata_en || apb_done) begin
+      pready_q <= rdata_en;
+    end
+  end
+
+  assign hn_apb_pready  = pready_q;
+  assign hn_apb_prdata  = rdata_q;
+  assign hn_apb_pslverr = slverr_q;
 
   // ---------------------------------------------------------------------------
   // Write strobes
   // ---------------------------------------------------------------------------
 
-  assign write_en         = apb_access && apb_write && !slverr_q;
+  assign write_en         = apb_done && apb_write && !slverr_q;
 
   assign write_ctrl       = write_en && (apb_addr == REG_CTRL);
   assign write_err_status = write_en && (apb_addr == REG_ERR_STATUS);
@@ -355,12 +381,14 @@ module lhn_cfg_ras
       inj_done_q      <= '0;
       maint_busy_q    <= '0;
       maint_done_q    <= '0;
+      maint_walked_q  <= '0;
     end else begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        init_done_q[slice]  <= slc_cfg_status[slice].init_done;
-        inj_done_q[slice]   <= slc_cfg_status[slice].inj_done;
+        init_done_q[slice] <= slc_cfg_status[slice].init_done;
+        inj_done_q[slice] <= slc_cfg_status[slice].inj_done;
         maint_busy_q[slice] <= slc_cfg_status[slice].maint_busy;
         maint_done_q[slice] <= slc_cfg_status[slice].maint_done;
+        maint_walked_q[slice] <= slc_cfg_status[slice].maint_walked;
       end
       all_init_done_q <= &init_done_q;
     end
@@ -396,6 +424,37 @@ module lhn_cfg_ras
 
   assign maint_start = write_maint_ctrl && apb_wdata[MaintStartBit];
   assign maint_busy  = |slice_busy_q;
+
+  // A start refused because a walk runs sets REFUSED, which the next accepted
+  // start clears. The cause is taken in the setup phase, like the error.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_start_q    <= 1'b0;
+      maint_refused_q <= 1'b0;
+    end else begin
+      if (rdata_en) begin
+        busy_start_q <= apb_write && (apb_addr == REG_MAINT_CTRL) && apb_wdata[MaintStartBit] &&
+                        maint_busy;
+      end
+      if (maint_start) begin
+        maint_refused_q <= 1'b0;
+      end else if (apb_access && apb_write && busy_start_q) begin
+        maint_refused_q <= 1'b1;
+      end
+    end
+  end
+
+  // Set indices walked, summed over the slices. The counts still seen during
+  // the two cycles after a start are the old walk's, so they read as zero.
+  always_comb begin
+    maint_progress = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      maint_progress = maint_progress + ProgressWidth'(maint_walked_q[slice]);
+    end
+    if (maint_start_q || maint_guard_q) begin
+      maint_progress = '0;
+    end
+  end
 
   // The slice status is seen two cycles after the start pulse reaches the
   // slices, so it is ignored for those two cycles
@@ -486,6 +545,34 @@ module lhn_cfg_ras
     end
   end
 
+  // Each class keeps only the fields that it defines
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_ERR_CLASSES; class_index++) begin
+      capture_d[class_index] = class_first[class_index];
+      case (lhn_err_class_e'(class_index))
+        ERR_MEM_READ, ERR_PROTOCOL: begin
+          capture_d[class_index].set = '0;
+          capture_d[class_index].way = '0;
+        end
+        ERR_MEM_WRITE: begin
+          capture_d[class_index].set    = '0;
+          capture_d[class_index].way    = '0;
+          capture_d[class_index].port   = '0;
+          capture_d[class_index].opcode = lhn_opcode_e'('0);
+        end
+        ERR_POISON_WR: begin
+          capture_d[class_index].syndrome = '0;
+          capture_d[class_index].set      = '0;
+          capture_d[class_index].way      = '0;
+          capture_d[class_index].port     = '0;
+          capture_d[class_index].opcode   = lhn_opcode_e'('0);
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // Clearing the status bit also clears the captured fields
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -493,7 +580,7 @@ module lhn_cfg_ras
     end else begin
       for (int class_index = 0; class_index < NUM_ERR_CLASSES; class_index++) begin
         if (capture_en[class_index]) begin
-          capture_q[class_index] <= class_first[class_index];
+          capture_q[class_index] <= capture_d[class_index];
         end else if (status_clear[class_index]) begin
           capture_q[class_index] <= '0;
         end

@@ -54,10 +54,23 @@ module lhn_tracker
     input  logic                                 pipe_trk_binv_valid,
     input  lhn_binv_req_t                        pipe_trk_binv,
 
+    // Maintenance entries and issue hold
+    input  logic                                maint_trk_req_valid,
+    input  logic [         LINE_ADDR_WIDTH-1:0] maint_trk_req_line,
+    input  logic                                maint_trk_req_inv,
+    output logic                                trk_maint_req_ready,
+    output logic                                trk_maint_idle,
+    input  logic                                maint_trk_hold_valid,
+    input  logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] maint_trk_hold_group,
+    input  logic                                maint_trk_stall,
+    input  logic [               NUM_BANKS-1:0] maint_trk_bank_block,
+    output logic                                trk_maint_window,
+
     // Snoop completion
     input logic                              snp_trk_done_valid,
     input logic            [ENTRY_WIDTH-1:0] snp_trk_done_entry,
     input lhn_snp_result_t                   snp_trk_done_result,
+    input logic          [PORT_ID_WIDTH-1:0] snp_trk_done_port,
 
     // Data array writes and fills
     output logic                          trk_da_wr_valid,
@@ -103,11 +116,17 @@ module lhn_tracker
     input  logic             [        BE_WIDTH-1:0] atomic_trk_rsp_new_be,
     input  logic             [  WORDS_PER_BEAT-1:0] atomic_trk_rsp_new_poison,
 
+    // Request fields of the entries named by data and memory error records
+    input  logic           [ENTRY_WIDTH-1:0] da_trk_evt_entry,
+    output lhn_ras_event_t                   trk_da_evt_fill,
+    input  logic           [ENTRY_WIDTH-1:0] mem_trk_evt_entry,
+    output lhn_ras_event_t                   trk_mem_evt_fill,
+
     // Protocol errors
-    output lhn_ras_event_t trk_cfg_event
+    output lhn_ras_event_t [TRK_EVT_SOURCES-1:0] trk_cfg_event
 );
 
-  localparam int unsigned EventSources = 4;
+  localparam int unsigned EventSources = TRK_EVT_SOURCES;
   localparam int unsigned EventResult = 0;
   localparam int unsigned EventSnoop = 1;
   localparam int unsigned EventAck = 2;
@@ -196,6 +215,7 @@ module lhn_tracker
   lhn_trk_req_t                                             snoop_req;
   lhn_trk_req_t                                             ack_req;
   logic                                                     unused_event_fields;
+  logic              [                7:0]                  result_cause;
 
   // ---------------------------------------------------------------------------
   // Entries
@@ -290,46 +310,56 @@ module lhn_tracker
   // ---------------------------------------------------------------------------
 
   lhn_trk_alloc u_alloc (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .init_done          (init_done),
-      .fab_trk_req_valid  (fab_trk_req_valid),
-      .fab_trk_req        (fab_trk_req),
-      .trk_fab_req_ready  (trk_fab_req_ready),
-      .pipe_trk_binv_valid(pipe_trk_binv_valid),
-      .pipe_trk_binv      (pipe_trk_binv),
-      .trk_pipe_binv_avail(trk_pipe_binv_avail),
-      .entry_view         (entry_view),
-      .retry_waiting      (retry_waiting),
-      .link_head_valid    (link_head_valid),
-      .link_head_entry    (link_head_entry),
-      .grant_reserve      (reserve_en),
-      .retry_push_valid   (retry_push_valid),
-      .retry_push_class   (retry_push_class),
-      .retry_push_id      (retry_push_id),
-      .link_pop           (link_pop),
-      .notice_valid       (notice_valid),
-      .notice             (notice),
-      .notice_ready       (notice_ready),
-      .take_en            (take_en),
-      .take_req           (take_req),
-      .take_way_valid     (take_way_valid),
-      .take_way           (take_way),
-      .link_en            (link_en),
-      .link_head          (link_head),
-      .link_succ_valid    (link_succ_valid),
-      .link_succ          (link_succ),
-      .succ_en            (succ_en),
-      .succ_entry         (succ_entry),
-      .unhead_en          (unhead_en),
-      .new_valid          (new_valid),
-      .new_entry          (new_entry),
-      .new_req            (new_req),
-      .claim_block        (claim_block),
-      .binv_pending       (binv_pending),
-      .binv_pending_line  (binv_pending_line),
-      .resend_error       (resend_error),
-      .resend_error_req   (resend_error_req)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_done           (init_done),
+      .fab_trk_req_valid   (fab_trk_req_valid),
+      .fab_trk_req         (fab_trk_req),
+      .trk_fab_req_ready   (trk_fab_req_ready),
+      .pipe_trk_binv_valid (pipe_trk_binv_valid),
+      .pipe_trk_binv       (pipe_trk_binv),
+      .trk_pipe_binv_avail (trk_pipe_binv_avail),
+      .maint_trk_req_valid (maint_trk_req_valid),
+      .maint_trk_req_line  (maint_trk_req_line),
+      .maint_trk_req_inv   (maint_trk_req_inv),
+      .trk_maint_req_ready (trk_maint_req_ready),
+      .trk_maint_idle      (trk_maint_idle),
+      .maint_trk_hold_valid(maint_trk_hold_valid),
+      .maint_trk_hold_group(maint_trk_hold_group),
+      .maint_trk_stall     (maint_trk_stall),
+      .maint_trk_bank_block(maint_trk_bank_block),
+      .trk_maint_window    (trk_maint_window),
+      .entry_view          (entry_view),
+      .retry_waiting       (retry_waiting),
+      .link_head_valid     (link_head_valid),
+      .link_head_entry     (link_head_entry),
+      .grant_reserve       (reserve_en),
+      .retry_push_valid    (retry_push_valid),
+      .retry_push_class    (retry_push_class),
+      .retry_push_id       (retry_push_id),
+      .link_pop            (link_pop),
+      .notice_valid        (notice_valid),
+      .notice              (notice),
+      .notice_ready        (notice_ready),
+      .take_en             (take_en),
+      .take_req            (take_req),
+      .take_way_valid      (take_way_valid),
+      .take_way            (take_way),
+      .link_en             (link_en),
+      .link_head           (link_head),
+      .link_succ_valid     (link_succ_valid),
+      .link_succ           (link_succ),
+      .succ_en             (succ_en),
+      .succ_entry          (succ_entry),
+      .unhead_en           (unhead_en),
+      .new_valid           (new_valid),
+      .new_entry           (new_entry),
+      .new_req             (new_req),
+      .claim_block         (claim_block),
+      .binv_pending        (binv_pending),
+      .binv_pending_line   (binv_pending_line),
+      .resend_error        (resend_error),
+      .resend_error_req    (resend_error_req)
   );
 
   lhn_trk_grant u_grant (
@@ -501,11 +531,12 @@ module lhn_tracker
 
   function automatic lhn_ras_event_t protocol_event(
       input logic [SLICE_ID_WIDTH-1:0] slice, input logic [LINE_ADDR_WIDTH-1:0] line,
-      input logic [PORT_ID_WIDTH-1:0] port, input lhn_opcode_e opcode);
+      input logic [PORT_ID_WIDTH-1:0] port, input lhn_opcode_e opcode, input logic [7:0] cause);
     lhn_ras_event_t record;
     record           = '0;
     record.valid     = 1'b1;
     record.err_class = ERR_PROTOCOL;
+    record.syndrome  = cause;
     record.addr      = {line, LINE_OFFSET_WIDTH'(0)};
     record.slice     = slice;
     record.set       = sf_set_of(line);
@@ -536,23 +567,52 @@ module lhn_tracker
   assign ack_unexpected = fab_trk_ack_valid && !entry_view[ack_entry].ack_wait;
 
   assign event_valid[EventResult] = pipe_trk_result_valid && pipe_trk_result.protocol_err;
+  // Rows R10 read from the owner, rows U4 and E7 are in a state that forbids the request
+  assign result_cause = ((result_req.opcode == OP_RD_SHARED) || (result_req.opcode == OP_RD_UNIQUE)) ?
+                        CAUSE_READ_FROM_OWNER : CAUSE_BAD_STATE;
   assign event_record[EventResult] = protocol_event(
-      strap_slice_id, result_req.line_addr, result_req.src_port, result_req.opcode
+      strap_slice_id, result_req.line_addr, result_req.src_port, result_req.opcode, result_cause
   );
   assign event_valid[EventSnoop] = |snoop_error;
+  // Counted on the snooped port, which answered without data
   assign event_record[EventSnoop] = protocol_event(
-      strap_slice_id, snoop_req.line_addr, snoop_req.src_port, snoop_req.opcode
+      strap_slice_id, snoop_req.line_addr, snp_trk_done_port, snoop_req.opcode, CAUSE_FWD_NO_DATA
   );
   assign event_valid[EventAck] = ack_unexpected;
   assign event_record[EventAck] = protocol_event(
-      strap_slice_id, ack_req.line_addr, fab_trk_ack.src_port, ack_req.opcode
+      strap_slice_id, ack_req.line_addr, fab_trk_ack.src_port, ack_req.opcode, CAUSE_ACK_UNEXPECTED
   );
   assign event_valid[EventResend] = resend_error;
   assign event_record[EventResend] = protocol_event(
       strap_slice_id,
       resend_error_req.req.addr[PA_WIDTH-1:LINE_OFFSET_WIDTH],
       resend_error_req.src_port,
-      resend_error_req.req.opcode
+      resend_error_req.req.opcode,
+      CAUSE_RESEND_NO_RETRY
+  );
+
+  // An error record of the data array or the memory read names the entry
+  // that caused the read, which is live until the record has been filled
+  function automatic lhn_ras_event_t request_fields(input logic [LINE_ADDR_WIDTH-1:0] line,
+                                                    input logic [PORT_ID_WIDTH-1:0] port,
+                                                    input lhn_opcode_e opcode);
+    lhn_ras_event_t record;
+    record        = '0;
+    record.addr   = {line, LINE_OFFSET_WIDTH'(0)};
+    record.port   = port;
+    record.opcode = opcode;
+    return record;
+  endfunction
+
+  assign trk_da_evt_fill = request_fields(
+      entry_view[da_trk_evt_entry].req.line_addr,
+      entry_view[da_trk_evt_entry].req.src_port,
+      entry_view[da_trk_evt_entry].req.opcode
+  );
+  assign trk_mem_evt_fill = request_fields(
+      entry_view[mem_trk_evt_entry].req.line_addr,
+      entry_view[mem_trk_evt_entry].req.src_port,
+      entry_view[mem_trk_evt_entry].req.opcode
   );
 
   lhn_trk_event #(
