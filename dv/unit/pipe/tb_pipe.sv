@@ -899,6 +899,8 @@ module tb_pipe;
                     (e.slc == SLC_FLUSH)) && (!r.slc_way_valid || (int'(r.slc_way) != slc_way_of[line]))) begin
       fail({where, ": SLC way of the hit not recorded"});
     end
+    if ((e.row inside {ROW_A3, ROW_A4}) && !slc_hit && r.slc_way_valid)
+      fail({where, ": SLC way recorded on a miss before the owner answered"});
 
     // SF way recorded
     if (sf_alloc) begin
@@ -1091,6 +1093,9 @@ module tb_pipe;
     bit               data;
     fill_t            fill;
     bit               writeback;
+    bit               base_read;
+    bit               victim_read;
+    bit               slc_read;
 
     r = pipe_trk_result;
     line = txn[entry].line;
@@ -1111,16 +1116,21 @@ module tb_pipe;
           txn[entry].sf_final.holders, txn[entry].sf_final.owner);
     end
 
-    if (pipe_snp_req_valid || pipe_mem_rd_valid || pipe_trk_binv_valid)
-      fail({where, ": snoop, read or back-invalidation from a completion"});
+    if (pipe_snp_req_valid || pipe_trk_binv_valid)
+      fail({where, ": snoop or back-invalidation from a completion"});
     if (r.need_complete || r.wait_ack || (r.resp != RESP_NONE))
       fail({where, ": completion asks for more"});
 
     fill = '{hit: 0, new_way: 0, way: -1, victim: -1};
     writeback = 0;
+    base_read = 0;
     case (txn[entry].opcode)
       OP_BINV: begin
         if (data) fill = predict_fill(line, pass_flight.lock.slc_lock);
+      end
+      OP_ATOMIC: begin
+        fill = predict_fill(line, pass_flight.lock.slc_lock);
+        base_read = !data;
       end
       OP_CLEAN, OP_CLEAN_INV: begin
         writeback = !data && ref_slc_valid[line] && ref_slc_dirty[line];
@@ -1128,10 +1138,10 @@ module tb_pipe;
       default: begin
       end
     endcase
+    victim_read = victim_needs_slot(fill) && fill.new_way;
+    slc_read = base_read && fill.hit;
 
-    if ((victim_needs_slot(
-            fill
-        ) && fill.new_way && !mem_pipe_wbb_avail) || (writeback && !mem_pipe_wbb_avail)) begin
+    if ((victim_read && !mem_pipe_wbb_avail) || (writeback && !mem_pipe_wbb_avail)) begin
       if (!r.replay || (r.wake != WAKE_WBB_FREE))
         fail({where, ": expected replay for a write-back slot"});
       expect_quiet(where);
@@ -1141,7 +1151,7 @@ module tb_pipe;
       txn[entry].ready_at = cycle + 1 + int'($urandom_range(0, 8));
       return;
     end
-    if (((victim_needs_slot(fill) && fill.new_way) || writeback) && !da_pipe_space) begin
+    if ((victim_read || writeback || slc_read) && !da_pipe_space) begin
       if (!r.replay || (r.wake != WAKE_DA_SPACE))
         fail({where, ": expected replay for data array space"});
       expect_quiet(where);
@@ -1154,6 +1164,24 @@ module tb_pipe;
     if (r.replay) begin
       fail({where, ": unexpected replay"});
       return;
+    end
+
+    // Base read of an atomic whose owner answered without data
+    if (pipe_mem_rd_valid != (base_read && !fill.hit)) begin
+      fail({where, ": memory read presence"});
+    end else if (pipe_mem_rd_valid) begin
+      if (pipe_mem_rd.dest != DEST_BUF) fail({where, ": memory read destination"});
+      if (pipe_mem_rd.line_addr != line_addr[line]) fail({where, ": memory read line"});
+      if (pipe_mem_rd.entry != ENTRY_WIDTH'(entry)) fail({where, ": memory read entry"});
+    end
+    if (slc_read) begin
+      if (!pipe_da_req_valid || (pipe_da_req.dest != DEST_BUF)) begin
+        fail({where, ": base not read from the SLC hit into the buffer"});
+      end else begin
+        if (int'(pipe_da_req.way) != slc_way_of[line]) fail({where, ": data array way"});
+        if (pipe_da_req.set != slc_set_of(line_addr[line])) fail({where, ": data array set"});
+        if (pipe_da_req.entry != ENTRY_WIDTH'(entry)) fail({where, ": data array entry"});
+      end
     end
 
     case (txn[entry].opcode)
@@ -1173,6 +1201,23 @@ module tb_pipe;
         end else if (r.slc_fill || r.mem_write || pipe_da_req_valid || pipe_mem_wbb_alloc_valid) begin
           fail({where, ": work without snoop data"});
         end
+      end
+      OP_ATOMIC: begin
+        if (fill.hit || fill.new_way) begin
+          if (!r.slc_fill || r.mem_write) fail({where, ": atomic line not written into the SLC"});
+          if (!r.slc_way_valid || (int'(r.slc_way) != fill.way))
+            fail($sformatf("%s: fill way %0d, expected %0d", where, r.slc_way, fill.way));
+          if (!fill.hit) check_victim(entry, fill, where);
+          else if (pipe_mem_wbb_alloc_valid) fail({where, ": write-back slot without a victim"});
+          apply_fill(line, fill, 1);
+        end else begin
+          if (r.slc_fill || !r.mem_write)
+            fail({where, ": atomic line not sent to memory with every way locked"});
+          if (pipe_mem_wbb_alloc_valid) fail({where, ": write-back slot without a victim"});
+          bypasses++;
+        end
+        if (pipe_da_req_valid && !slc_read && !victim_read)
+          fail({where, ": unexpected data array read"});
       end
       OP_CLEAN, OP_CLEAN_INV: begin
         if (r.mem_write != data) fail({where, ": owner data to memory"});

@@ -354,7 +354,7 @@ package tb_pipe_ref_pkg;
         e.via_buffer = 1;
         e.slc = SLC_WRITE_DIRTY;
       end
-      ROW_W3, ROW_A3: begin
+      ROW_W3: begin
         e.resp = RESP_WR_GO;
         e.snoop = 1;
         e.snoop_opcode = SNP_INV_DATA;
@@ -363,7 +363,7 @@ package tb_pipe_ref_pkg;
         e.data = DATA_SNOOP;
         e.slc = SLC_WRITE_DIRTY;
       end
-      ROW_W4, ROW_A4: begin
+      ROW_W4: begin
         // The base read runs beside INV_DATA, and u's data wins in the buffer
         e.resp = RESP_WR_GO;
         e.snoop = 1;
@@ -372,6 +372,17 @@ package tb_pipe_ref_pkg;
         e.data = DATA_HOME;
         e.via_buffer = 1;
         e.slc = SLC_WRITE_DIRTY;
+      end
+      ROW_A3, ROW_A4: begin
+        // The completion pass reads the base if the owner had none and takes the SLC way
+        e.resp = RESP_WR_GO;
+        e.snoop = 1;
+        e.snoop_opcode = SNP_INV_DATA;
+        e.targets = own;
+        e.inv_targets = sf.holders & ~own;
+        e.data = DATA_SNOOP;
+        e.complete = 1;
+        e.slc = SLC_LOCK_HIT;
       end
       ROW_W5: begin
         e.resp = RESP_WR_GO;
