@@ -62,7 +62,7 @@ module tb_env_selftest;
   assign io_if.b         = '0;
   assign io_if.r_valid   = 1'b0;
   assign io_if.r         = '0;
-  assign apb_if.pready   = 1'b1;
+  assign apb_if.pready   = ctl.rst_n;
   assign apb_if.prdata   = '0;
   assign apb_if.pslverr  = 1'b0;
   assign apb_if.irq      = 1'b0;
