@@ -12,6 +12,7 @@ module lhn_fifo_chk #(
     input logic                  rst_n,
     input logic                  in_valid,
     input logic                  in_ready,
+    input logic [     WIDTH-1:0] in_data,
     input logic                  out_valid,
     input logic                  out_ready,
     input logic [     WIDTH-1:0] out_data,
@@ -23,6 +24,8 @@ module lhn_fifo_chk #(
   logic                  push;
   logic                  pop;
   logic [CountWidth-1:0] model_count_q;
+  logic [     WIDTH-1:0] model_entry_q [DEPTH];
+  logic [     WIDTH-1:0] model_entry_d [DEPTH];
 
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
@@ -36,6 +39,56 @@ module lhn_fifo_chk #(
     end
   end
 
+  // Reference queue, head at entry 0
+  always_comb begin
+    for (int index = 0; index < DEPTH; index++) begin
+      model_entry_d[index] = model_entry_q[index];
+    end
+    if (pop) begin
+      for (int index = 0; index < DEPTH - 1; index++) begin
+        model_entry_d[index] = model_entry_q[index+1];
+      end
+    end
+    if (push) begin
+      model_entry_d[32'(model_count_q)-32'(pop)] = in_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push || pop) begin
+      for (int index = 0; index < DEPTH; index++) begin
+        model_entry_q[index] <= model_entry_d[index];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Immediate assertions, also proved formally
+  // ---------------------------------------------------------------------------
+
+  // The head must match the reference queue, so no entry is lost, repeated or reordered
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_order :
+      assert (!out_valid || out_data == model_entry_q[0])
+      else $error("lhn_fifo head %h, expected %h", out_data, model_entry_q[0]);
+
+      a_count_exact :
+      assert (count == model_count_q)
+      else $error("lhn_fifo count %0d, expected %0d", count, model_count_q);
+
+      a_handshake :
+      assert (in_ready == !full && out_valid == !empty)
+      else $error("lhn_fifo handshake disagrees with its flags");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Concurrent assertions
+  // ---------------------------------------------------------------------------
+
+  // The formal front end takes no sequences, so these stay in simulation
+`ifndef FORMAL
   default disable iff (!rst_n);
 
   default clocking @(posedge clk);
@@ -65,6 +118,11 @@ module lhn_fifo_chk #(
   assert property ((full == (count == CountWidth'(DEPTH))) && (empty == (count == '0)))
   else $error("lhn_fifo flags disagree with count");
 
+  a_order_sva :
+  assert property (out_valid |-> out_data == model_entry_q[0])
+  else $error("lhn_fifo head %h, expected %h", out_data, model_entry_q[0]);
+`endif
+
 endmodule
 
 bind lhn_fifo lhn_fifo_chk #(
@@ -75,6 +133,7 @@ bind lhn_fifo lhn_fifo_chk #(
     .rst_n    (rst_n),
     .in_valid (in_valid),
     .in_ready (in_ready),
+    .in_data  (in_data),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),

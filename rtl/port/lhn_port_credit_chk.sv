@@ -15,10 +15,30 @@ module lhn_port_credit_chk #(
     input logic                 credit
 );
 
+  // ---------------------------------------------------------------------------
+  // Immediate assertions, also proved formally
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_owed_limit :
+      assert (owed_q <= OwedWidth'(CREDITS) && (!init_pending_q || (owed_q == '0 && !credit)))
+      else $error("credit counter owes %0d credits, limit %0d", owed_q, CREDITS);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Concurrent assertions
+  // ---------------------------------------------------------------------------
+
+  // The formal front end takes no sequences, so these stay in simulation
+`ifndef FORMAL
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_owed_bound :
+  default disable iff (!rst_n);
+
+  a_owed_bound :
   assert property (owed_q <= OwedWidth'(CREDITS))
   else $error("credit counter holds %0d owed credits, above %0d", owed_q, CREDITS);
 
@@ -33,6 +53,7 @@ module lhn_port_credit_chk #(
   a_credit_from_reset :
   assert property ($rose(rst_n) |-> !credit)
   else $error("credit returned in the first cycle after reset");
+`endif
 
 endmodule
 
