@@ -40,7 +40,7 @@ for list in $$lists; do \
 done
 endef
 
-.PHONY: lint test elab model synth pnr mutants clean
+.PHONY: lint test elab model synth pnr mutants formal coverage clean
 
 # -----------------------------------------------------------------------------
 # CI targets
@@ -95,6 +95,65 @@ pnr:
 	@if [[ ! -f $(PNR_RUN) ]]; then \
 	  echo "pnr: the layout script $(PNR_RUN) is not yet written"; exit 1; fi
 	$(PNR_RUN)
+
+# -----------------------------------------------------------------------------
+# Formal and coverage, outside CI until every unit runs at the top level
+# -----------------------------------------------------------------------------
+
+FORMAL_JOBS ?= $(sort $(wildcard dv/formal/*.sby))
+
+# A job passes only on PASS, so a failed, undecided or crashed proof fails
+formal:
+	@status=0; mkdir -p $(BUILD)/formal; \
+	if [[ -z "$(strip $(FORMAL_JOBS))" ]]; then echo "formal: no jobs in dv/formal"; exit 1; fi; \
+	for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  sby -f -d $(BUILD)/formal/$$name $$job >$(BUILD)/formal/$$name.log 2>&1; \
+	  verdict=$$(cat $(BUILD)/formal/$$name/status 2>/dev/null | awk '{ print $$1 }'); \
+	  printf '%-8s %-20s %s\n' "$${verdict:-ERROR}" $$name $(BUILD)/formal/$$name.log; \
+	  [[ $$verdict == PASS ]] || status=1; \
+	done; \
+	if [[ $$status -ne 0 ]]; then echo "formal: FAILED"; else echo "formal: all proofs passed"; fi; \
+	exit $$status
+
+COVERAGE_DIR   := $(BUILD)/coverage
+COVERAGE_LIMIT := 90
+
+# Test lists to run, every list under dv/ when empty
+COVERAGE_LISTS ?=
+
+# Counts rtl/ only. The bound checkers hold assertions rather than design, and
+# the macro models stand in for the memories, so both are left out.
+COVERAGE_KEEP := ^SF:rtl/
+COVERAGE_SKIP := _chk[.]sv$$|^SF:rtl/common/models/
+
+# Sums the lcov data of the design files into a percentage
+define coverage_sum
+awk -v type=$(1) -v keep_pattern='$(COVERAGE_KEEP)' -v skip_pattern='$(COVERAGE_SKIP)' \
+  -v limit=$(COVERAGE_LIMIT) ' \
+  /^SF:/ { keep = $$0 ~ keep_pattern && $$0 !~ skip_pattern } \
+  keep && /^DA:/ && type == "line" { split($$0, f, ","); total++; hit += f[2] > 0 } \
+  keep && /^BRDA:/ && type == "branch" { split($$0, f, ","); total++; hit += f[4] != "-" && f[4] > 0 } \
+  END { if (total == 0) { print type " coverage: no points found"; exit 2 } \
+        printf "%s coverage of rtl/: %d of %d points, %.1f%%\n", type, hit, total, 100 * hit / total; \
+        exit (100 * hit < limit * total) }' $(COVERAGE_DIR)/$(1).info
+endef
+
+coverage:
+	@status=0; rm -f $(COVERAGE_DIR)/sim/verilator/*.dat; \
+	LHN_COVERAGE=1 LHN_SIMS=verilator LHN_TESTS="$(TESTS)" dv/run_tests.sh $(COVERAGE_LISTS) || status=1; \
+	shopt -s nullglob; data=($(COVERAGE_DIR)/sim/verilator/*.dat); \
+	if [[ $${#data[@]} -eq 0 ]]; then echo "coverage: no coverage data written"; exit 1; fi; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat "$${data[@]}" || exit 1; \
+	for type in line branch; do \
+	  verilator_coverage --filter-type $$type --write-info $(COVERAGE_DIR)/$$type.info \
+	    $(COVERAGE_DIR)/merged.dat || exit 1; \
+	done; \
+	$(call coverage_sum,line) || status=1; \
+	$(call coverage_sum,branch) || status=1; \
+	if [[ $$status -ne 0 ]]; then echo "coverage: FAILED, the limit is $(COVERAGE_LIMIT)% with every test passing"; \
+	else echo "coverage: met"; fi; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

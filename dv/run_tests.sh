@@ -23,7 +23,8 @@ sims=${LHN_SIMS:-verilator}
 selected=${LHN_TESTS:-}
 sim2_name=${LHN_SIM2_NAME:-}
 sim2_run=${LHN_SIM2_RUN:+$(realpath "$LHN_SIM2_RUN")}
-build_root=$PWD/build/sim
+coverage=${LHN_COVERAGE:-}
+build_root=$PWD/build/${coverage:+coverage/}sim
 export LHN_SIM2_CACHE=$build_root/$sim2_name/cache
 
 # gcc 12 destroys the temporaries of a conditional expression twice when they
@@ -34,6 +35,10 @@ export LHN_SIM2_CACHE=$build_root/$sim2_name/cache
 # in one group per job, so that no single compile takes the whole build's time.
 verilator_flags=(--binary --timing --assert -Wall --x-assign unique --x-initial unique
   --unroll-count 32 -j 2 --output-groups 0 rtl/lint/lhn.vlt ${LHN_VERILATOR_EXTRA:-})
+
+# With LHN_COVERAGE set, the benches are built for line and branch coverage
+# in a tree of their own, and every run writes its data beside its log
+[[ -n $coverage ]] && verilator_flags+=(--coverage-line)
 
 fail_pattern='%Error|(^|[^[:alnum:]_])(Error|ERROR|FATAL|Fatal)([^[:alnum:]_]|$)|[Aa]ssertion fail'
 
@@ -88,6 +93,7 @@ run_job() {
       return
     fi
     command=("$build_dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@")
+    [[ -n $coverage ]] && command+=(+verilator+coverage+file+"$log.dat")
   else
     command=("$sim2_run" "$top" "$file_list" "$seed" "$@")
   fi
