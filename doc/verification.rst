@@ -540,10 +540,115 @@ collected from the testbench's monitors.
    * - Reset
      - Reset during initialization, under traffic, first-cycle access
 
-==================
-Formal and mutants
-==================
+=============
+Formal proofs
+=============
 
-Formal proofs of ordering, exclusive ownership, nothing lost or duplicated
-and bounded progress, line and branch coverage, and the mutant table are
-planned and have not been started.
+The formal jobs in ``dv/formal`` are run by SymbiYosys at small sizes on the
+units whose rules simulation misses most easily. ``make formal`` runs every
+job and fails on any result other than a full proof, so an undecided or
+crashed job fails. It runs outside CI until every unit runs at the top level.
+
+Each property is written twice in the unit's bound checker module. The
+formal front end takes only immediate assertions and clocked assertions of
+one expression, so that form is proved, and the same rule is also written as
+concurrent SVA for simulation. The concurrent assertions are compiled out
+when ``FORMAL`` is defined. A harness per job in ``dv/formal`` starts the
+unit from reset and adds the assumptions on its inputs. Where a property
+needs the other end of a link, it is placed in the harness.
+
+The jobs are given in the following table, with their results as run by
+``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 42 12 12
+
+   * - Job
+     - Size
+     - Proved
+     - Engine
+     - Result
+   * - lhn_fifo
+     - 3 bits by 4 entries, direct and registered output
+     - The head always matches a reference queue, so no entry is lost,
+       repeated or reordered. The count matches the pushes and pops, and
+       ready and valid follow the flags.
+     - abc pdr, unbounded
+     - proved
+   * - lhn_age_arb
+     - 4 slots
+     - The grant is one-hot, lies within the requests, exists whenever a slot
+       requests and goes to the oldest request by a reference age rank. A
+       request waits at most 3 cycles (N - 1) when requests are held until
+       granted and a granted slot requests again only after its next
+       allocation.
+     - abc pdr, unbounded
+     - proved
+   * - lhn_port_credit
+     - 4 credits
+     - Nothing is owed before the initial return, and at most the credit
+       count is owed. With the requester's credits and the occupied buffers
+       modelled, their sum never passes the credit count, and it equals the
+       count again within 5 cycles (credits plus one) of the last buffer
+       freed, so no credit is lost or duplicated.
+     - abc pdr, unbounded
+     - proved
+   * - Pass hazard
+     - none
+     - The tracker's pass-hazard rule (``a_pass_hazard``) needs the tracker
+       and the slice pipeline together, which is too large for a small job,
+       and has no formal job.
+     - none
+     - not run
+
+Each job was also run against a copy of its unit with one fault put in (a
+registered FIFO output not loaded on a push into an empty FIFO, an age
+matrix that never marks new slots younger, a credit returned twice or freed
+buffers dropped), and each failed as expected. The wait and return bounds
+were also checked as tight, because one cycle less fails.
+
+========================
+Line and branch coverage
+========================
+
+``make coverage`` builds the top-level testbench and the unit testbenches
+with Verilator line and branch coverage, runs the test lists, merges the
+data with ``verilator_coverage`` and prints the line and branch percentages
+of ``rtl/``. Points are counted per instance. The target is 90% of both,
+and the target fails when either is lower or any test fails. It runs outside
+CI until every unit runs at the top level. ``COVERAGE_LISTS`` limits the
+run to named test lists.
+
+The files left out of the count are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Files
+     - Reason
+   * - ``rtl/**/*_chk.sv``
+     - Bound checker modules hold assertions and reference models, not
+       design.
+   * - ``rtl/common/models``
+     - Simulation models of the memory macros, which are replaced by the
+       macros in the layout.
+
+Only files built into at least one bench of the run carry points, so a
+figure from a subset of the test lists overstates the coverage of ``rtl/``.
+
+No run of ``make coverage`` has finished yet, so no figure is given here. A
+first run on the unit test lists alone, without the top-level testbench,
+was still running when this section was written. The top-level testbench
+was not built with coverage.
+
+The functional cover points of the Cover points section are not yet
+collected by any covergroup, so ``make coverage`` does not report them and
+that part of the coverage requirement is open.
+
+=======
+Mutants
+=======
+
+The mutant table is planned and has not been started.
