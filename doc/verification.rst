@@ -638,10 +638,17 @@ The files left out of the count are given in the following table.
 Only files built into at least one bench of the run carry points, so a
 figure from a subset of the test lists overstates the coverage of ``rtl/``.
 
-No run of ``make coverage`` has finished yet, so no figure is given here. A
-first run on the unit test lists alone, without the top-level testbench,
-was still running when this section was written. The top-level testbench
-was not built with coverage.
+One run has been made, of ``make coverage`` with ``COVERAGE_LISTS`` set to
+the unit test lists, without the top-level testbench. Its results are given
+in the following table. Five pipeline unit tests failed in it, so the
+target failed. The top-level testbench has not been built with coverage.
+
+==========  ====================  ==========  ======
+Measure     Points covered        Figure      Target
+==========  ====================  ==========  ======
+Line        1,567 of 1,783        87.9%       90%
+Branch      19,571 of 21,587      90.7%       90%
+==========  ====================  ==========  ======
 
 The functional cover points of the Cover points section are not yet
 collected by any covergroup, so ``make coverage`` does not report them and
