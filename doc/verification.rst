@@ -549,7 +549,7 @@ Formal proofs
 The formal jobs in ``dv/formal`` are run by SymbiYosys at small sizes on the
 units whose rules simulation misses most easily. ``make formal`` runs every
 job and fails on any result other than a full proof, so an undecided or
-crashed job fails. It runs outside CI until every unit runs at the top level.
+crashed job fails. It runs in CI.
 
 Each property is written twice in the unit's bound checker module. The
 formal front end takes only immediate assertions and clocked assertions of
@@ -618,9 +618,11 @@ Line and branch coverage
 with Verilator line and branch coverage, runs the test lists, merges the
 data with ``verilator_coverage`` and prints the line and branch percentages
 of ``rtl/``. Points are counted per instance. The target is 90% of both,
-and the target fails when either is lower or any test fails. It runs outside
-CI until every unit runs at the top level. ``COVERAGE_LISTS`` limits the
-run to named test lists.
+and the target fails when either is lower or any test fails. It is not yet
+run in CI, although every unit now runs at the top level, because the
+top-level lists have not been measured and the unit lists alone miss the
+line target (below), so CI would fail. This is a known issue.
+``COVERAGE_LISTS`` limits the run to named test lists.
 
 The files left out of the count are given in the following table.
 
@@ -642,8 +644,9 @@ figure from a subset of the test lists overstates the coverage of ``rtl/``.
 
 One run has been made, of ``make coverage`` with ``COVERAGE_LISTS`` set to
 the unit test lists, without the top-level testbench. Its results are given
-in the following table. Five pipeline unit tests failed in it, so the
-target failed. The top-level testbench has not been built with coverage.
+in the following table. Five pipeline unit tests failed in it, because their
+reference had not yet been updated for atomic rows A3 and A4, so the target
+failed. The top-level testbench has not been built with coverage.
 
 ==========  ====================  ==========  ======
 Measure     Points covered        Figure      Target
@@ -662,8 +665,8 @@ CI and test time
 
 CI runs ``.ci/run`` on a clean clone, as root, with an empty home directory
 and no input. It installs the packages it uses, then runs ``make lint``,
-``make test``, ``make elab`` and ``make mutants`` in turn, and fails when any
-of them fails. Its output ends with the test count of ``make test``
+``make test``, ``make elab``, ``make formal`` and ``make mutants`` in turn,
+and fails when any of them fails. Its output ends with the test count of ``make test``
 (``N passed, N failed``). A test marked ``known`` in its test list is reported
 with its result but does not fail CI.
 
