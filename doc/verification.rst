@@ -732,29 +732,28 @@ Each random test runs on one seed for the traffic cycles given with
 ``+cycles`` in its test list, followed by the read-back of every line it
 touched. The cycles are sized so that each seed completes at least 1,000
 requests, except rand_one_line, where every requester contends for one line
-and 8,000 cycles complete about 300. The requests completed per seed are
-given in the following table. They were counted by the reference model in
-runs in the second simulator on an earlier state of the design and tests, on
-which most of these tests still failed, so the counts will move as the design
-is fixed.
+and 8,000 cycles complete about 300. The transactions completed per seed are
+given in the following table, with the retries and credit grants among them.
+They were counted by the testbench in one run of ``make test`` in the second
+simulator on the design as shipped, in which rand_errors failed (see the
+known issues).
 
-=================  ======  ============  =========================================
-Test               Seed    Cycles        Requests completed
-=================  ======  ============  =========================================
-rand_coherence     101     4,000         1,899
-rand_coherence_b   102     4,000         1,918
-rand_one_line      103     8,000         320
-rand_large         104     2,000         4,695
-rand_same_set      105     8,000         1,214
-rand_backpressure  106     2,000         1,538
-rand_tracker_full  107     2,000         4,609
-rand_io_mix        108     4,000         2,516
-rand_errors        109     2,000         3,201
-rand_atomics       110     4,000         1,183
-rand_maint         111     2,000         3,543
-rand_reset         112     4,000         4,305, over three resets and a final
-                                         run
-=================  ======  ============  =========================================
+=================  ======  ======  ============  =======  ==========
+Test               Seed    Cycles  Requests      I/O      Retries
+=================  ======  ======  ============  =======  ==========
+rand_coherence     101     4,000   1,721         0        0
+rand_coherence_b   102     4,000   1,733         0        0
+rand_one_line      103     8,000   310           0        0
+rand_large         104     2,000   3,448         0        1,874
+rand_same_set      105     8,000   1,340         0        1,280
+rand_backpressure  106     2,000   1,489         0        0
+rand_tracker_full  107     2,000   3,341         0        2,869
+rand_io_mix        108     4,000   2,338         79       0
+rand_errors        109     2,000   3,072         0        0
+rand_atomics       110     4,000   1,077         0        0
+rand_maint         111     2,000   15,728        0        0
+rand_reset         112     4,000   3,571         68       52
+=================  ======  ======  ============  =======  ==========
 
 Mutant runs
 -----------
