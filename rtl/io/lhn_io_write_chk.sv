@@ -24,6 +24,9 @@ module lhn_io_write_chk
     input logic [   AXI_ID_WIDTH-1:0] table_id      [IO_WRITES_MAX],
     input logic [  IO_WRITES_MAX-1:0] table_complete,
     input logic                       b_valid,
+    input logic                       b_ready,
+    input logic [ IO_TABLE_WIDTH-1:0] slot_txn      [IO_SLOTS],
+    input logic [       IO_SLOTS-1:0] slot_done,
     input logic                       wrgo_valid,
     input logic                       wrgo_ready,
     input logic                       w_valid,
@@ -79,6 +82,24 @@ module lhn_io_write_chk
   assert property (b_valid |-> table_complete[b_ptr_q[IO_TABLE_WIDTH-1:0]])
   else $error("B offered for an incomplete write");
 
+  // Lines of the write answering B, found from the slots rather than its count
+  logic [IO_SLOTS-1:0] b_slot_open;
+
+  always_comb begin
+    for (int slot = 0; slot < IO_SLOTS; slot++) begin
+      logic [IO_SLOT_WIDTH-1:0] offset;
+      offset = IO_SLOT_WIDTH'(slot) - tail_q[IO_SLOT_WIDTH-1:0];
+      b_slot_open[slot] = ((IO_SLOT_WIDTH + 1)'(offset) < (head_q - tail_q))
+                        && (slot_txn[slot] == b_ptr_q[IO_TABLE_WIDTH-1:0])
+                        && !slot_done[slot];
+    end
+  end
+
+  a_b_lines_done :
+  assert property (b_valid && b_ready |-> (b_slot_open == '0) && (w_ptr_q != b_ptr_q))
+  else $error("B sent for write %0d with lines %h not answered", $sampled(b_ptr_q),
+              $sampled(b_slot_open));
+
 endmodule
 
 bind lhn_io_write lhn_io_write_chk u_lhn_io_write_chk (
@@ -99,6 +120,9 @@ bind lhn_io_write lhn_io_write_chk u_lhn_io_write_chk (
     .table_id      (table_id_q),
     .table_complete(table_complete),
     .b_valid       (b_valid),
+    .b_ready       (b_ready),
+    .slot_txn      (slot_txn_q),
+    .slot_done     (slot_done_q),
     .wrgo_valid    (wrgo_valid),
     .wrgo_ready    (wrgo_ready),
     .w_valid       (w_valid),

@@ -157,6 +157,7 @@ module tb_io_port;
   int                errors;
   int                transactions;
   logic              reset_mid;
+  int                empty_beat_percent;
   int unsigned       cycle;
   int unsigned       progress_cycle;
   logic        [7:0] memory         [logic [PA_WIDTH-1:0]];
@@ -318,6 +319,11 @@ module tb_io_port;
       beat_data.data = {8{$urandom()}};
       beat_data.strb = burst.bad ? AXI_STRB_WIDTH'($urandom()) :
           transfer_lanes(burst.ax, beat) & AXI_STRB_WIDTH'($urandom() | $urandom());
+
+      // Beats without strobes leave whole lines that complete without a request
+      if ((empty_beat_percent > 0) && (urand(100) < empty_beat_percent)) begin
+        beat_data.strb = '0;
+      end
       beat_data.last = beat == int'(burst.ax.len);
       any_strobe = any_strobe || (beat_data.strb != '0);
       w_queue.push_back(beat_data);
@@ -612,6 +618,9 @@ module tb_io_port;
     end
     if (!$value$plusargs("reset_mid=%d", reset_mid)) begin
       reset_mid = 1'b0;
+    end
+    if (!$value$plusargs("empty_beat_percent=%d", empty_beat_percent)) begin
+      empty_beat_percent = 0;
     end
     void'($urandom(seed));
     rst_n          = 1'b0;
