@@ -1578,9 +1578,15 @@ package lhn_top_test_pkg;
       check(value[0] && value[11:8] == 4'(1 << slice), $sformatf("INJ_CTRL reads %08h after arming", value));
     endtask
 
+    // The array write that carries the injection can follow the requester's
+    // completion by a few cycles, so PENDING is polled for a bounded time
     task expect_injected();
       bit [31:0] value;
-      read_reg(REG_INJ_CTRL, value);
+      for (int poll = 0; poll < 16; poll++) begin
+        read_reg(REG_INJ_CTRL, value);
+        if (!value[0] && value[11:8] == 0) break;
+        env.wait_cycles(4);
+      end
       check(!value[0] && value[11:8] == 0, $sformatf("INJ_CTRL reads %08h, the injection was not made", value));
     endtask
 
