@@ -79,6 +79,8 @@ for file in "${files[@]}"; do
     if awk -F'\t' -v f="$file" -v l="$line_number" '$3 == f && $4 == l { found = 1 } END { exit !found }' "$table"; then
       continue
     fi
+    # Operators are tried on the line as it is stored, without indentation
+    text=$(sed -E 's/^\s+//; s/\s+$//' <<<"$text")
     usable=0
     for index in "${!operators[@]}"; do
       apply_operator "$index" "$file" "$text"
@@ -114,6 +116,9 @@ echo "draw: $unit, $control_count of ${#control[@]} control lines and $other_cou
 
 rows=$(($(wc -l <"$table") - 1))
 seed="lisburn-mutants-$unit-$rows"
+
+# Rows whose line is gone leave the table, so a new id follows the highest one
+last_id=$(awk -F'\t' 'NR > 1 { sub(/^M/, "", $1); if ($1 + 0 > last) last = $1 + 0 } END { print last + 0 }' "$table")
 mapfile -t drawn < <(
   if [[ $control_count -gt 0 ]]; then
     printf '%s\n' "${control[@]}" | shuf -n "$control_count" --random-source=<(random_source "$seed-control")
@@ -129,7 +134,8 @@ for site in "${drawn[@]}"; do
   text=$(sed -n "${line_number}p" "$file")
   old=$(sed -E 's/^\s+//; s/\s+$//' <<<"$text")
   rows=$((rows + 1))
-  id=$(printf 'M%03d' "$rows")
+  last_id=$((last_id + 1))
+  id=$(printf 'M%03d' "$last_id")
   for step in "${!operators[@]}"; do
     index=$(((rows + step) % ${#operators[@]}))
     apply_operator "$index" "$file" "$old"
