@@ -385,7 +385,8 @@ module tb_snoop;
     end
     // A single-target snoop names its target, the port blamed for a missing forward
     if (($countones(request[entry].targets) == 1)
-        && !request[entry].targets[snp_trk_done_port]) begin
+        && ((snp_trk_done_port >= PORT_ID_WIDTH'(16))
+            || !request[entry].targets[snp_trk_done_port[3:0]])) begin
       fail($sformatf("entry %0d done port %0d, target %h", entry, snp_trk_done_port,
                      request[entry].targets));
     end

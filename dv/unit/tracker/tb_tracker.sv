@@ -221,8 +221,11 @@ module tb_tracker;
   logic                     mem_rd_done_err;
   logic                     wbb_freed;
   lhn_ras_event_t   [TRK_EVT_SOURCES-1:0] cfg_events;
+  // Fill records of data and memory errors are checked at the top level
+  /* verilator lint_off UNUSEDSIGNAL */
   lhn_ras_event_t                         da_evt_fill;
   lhn_ras_event_t                         mem_evt_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic             [  PORT_ID_WIDTH-1:0] snp_port;
 
   logic                     atomic_req_valid;

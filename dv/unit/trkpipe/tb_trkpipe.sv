@@ -106,6 +106,10 @@ module tb_trkpipe;
       .trk_pipe_lock      (trk_pipe_lock)
   );
 
+  // Walk sets of maintenance passes, which this bench never issues
+  logic          unused_walk_valid;
+  lhn_walk_set_t unused_walk;
+
   lhn_pipe u_pipe (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -118,6 +122,8 @@ module tb_trkpipe;
       .pipe_trk_busy           (pipe_trk_busy),
       .pipe_trk_result_valid   (pipe_trk_result_valid),
       .pipe_trk_result         (pipe_trk_result),
+      .pipe_maint_walk_valid   (unused_walk_valid),
+      .pipe_maint_walk         (unused_walk),
       .pipe_trk_lock_valid     (pipe_trk_lock_valid),
       .pipe_trk_lock_set       (pipe_trk_lock_set),
       .trk_pipe_lock           (trk_pipe_lock),
