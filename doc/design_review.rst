@@ -38,9 +38,8 @@ Verification Plan) and in ``make test``.
      - Only RD_SHARED and RD_UNIQUE from the recorded owner are errors.
        UPGRADE from O invalidates the other sharers and is answered COMP(M)
        (interface rows U2 and U3).
-     - dr1_upgrade_from_owner (top level): passes in the second
-       simulator, known in Verilator (known issue 14). Unit: pipe_table
-       covers row U2.
+     - dr1_upgrade_from_owner (top level): passes in both simulators.
+       Unit: pipe_table covers row U2.
    * - DR-2
      - Resends were chained in resend order. A and B were retried in that
        order, B resent first and was chained ahead of A. A new request that
@@ -49,8 +48,10 @@ Verification Plan) and in ``make test``.
      - major
      - Unfilled reservations count as waiting retries, so new requests are
        retried. Resends are linked in grant order.
-     - tracker_retry (unit): passes. dr2_fair_background (top level):
-       known issue.
+     - tracker_retry (unit) and dr2_fair_background (top level, with the
+       tracker full of background traffic): pass in both simulators. The
+       retry rule now holds back a new request only where a waiting
+       retry or an unfilled reservation can be for its own line.
    * - DR-3
      - The fabric's round-robin REQ arbiter reordered requests accepted one
        cycle apart at different ports, so requests to one line did not
@@ -58,8 +59,9 @@ Verification Plan) and in ``make test``.
      - major
      - Requests are stamped at port acceptance, each port keeps one REQ
        queue per slice, and each slice allocates oldest stamp first.
-     - fabric_order (unit): passes. fair_one_line (top level): in order
-       with no retry in the second simulator.
+     - fabric_order and fabric_order_burst (unit): pass. fair_one_line
+       and fair_one_line_atomic (top level): in order with no retry in
+       both simulators.
    * - DR-4
      - An SLC victim way was claimed at lookup but its line stayed hittable
        until the fill. A WB_DIRTY of the victim line hit the claimed way,
@@ -68,7 +70,8 @@ Verification Plan) and in ``make test``.
      - The pass that chooses a victim invalidates its tag, reserves the way
        and registers a dirty victim in the write-back buffer at once.
      - pipe_slc_victim (unit): passes. dr4_wb_victim_same_set (top
-       level): known issue 1.
+       level): fails, because its stimulus never makes a dirty victim
+       (known issue 3). rand_same_set passes.
    * - DR-5
      - A back-invalidation could wait on the lookups it served. Its victim
        line had queued entries that later needed an SF way, and its dirty
@@ -77,7 +80,7 @@ Verification Plan) and in ``make test``.
      - A victim is chosen only if no live entry is on its line, and
        back-invalidation data goes to memory when the SLC set has no
        unlocked way.
-     - dr5_binv_full_sets (top level): known issue 1.
+     - dr5_binv_full_sets (top level): passes in both simulators.
    * - DR-6
      - Maintenance and back-invalidation shared four internal entries. A
        flush took all four, its entries waited behind reads that needed a
@@ -85,8 +88,7 @@ Verification Plan) and in ``make test``.
      - major
      - Separate pools of 4 back-invalidation, 2 maintenance and 50 general
        entries.
-     - dr6_flush_full_sf (top level): known issue 5, the walk engine is
-       not built.
+     - dr6_flush_full_sf (top level): passes in both simulators.
    * - DR-7
      - The maintenance walk read all SF sets and then all SLC sets. A dirty
        line that moved from the SLC to a core between the two walks was
@@ -94,8 +96,7 @@ Verification Plan) and in ``make test``.
      - major
      - The walk reads SLC set t and SF sets t and t + 1,024 under one hold
        and includes lines held by live entries.
-     - dr7_clean_migratory (top level): known issue 5, the walk engine
-       is not built.
+     - dr7_clean_migratory (top level): passes in both simulators.
    * - DR-8
      - A memory read error on the base data of a partial write left dirty,
        well-encoded wrong data in the SLC and an OKAY response.
@@ -104,8 +105,7 @@ Verification Plan) and in ``make test``.
        words written whole, and the write or atomic is answered ERROR (SLVERR
        at the I/O port).
      - mem_random (unit, read errors poison the line): passes.
-       dr8_mem_err_write (top level): passes in the second simulator,
-       known in Verilator.
+       dr8_mem_err_write (top level): passes in both simulators.
    * - DR-9
      - Two writebacks of one line could reach memory out of order, because
        they used different AXI IDs and only reads were checked against the
@@ -122,7 +122,8 @@ Verification Plan) and in ``make test``.
      - A per-entry operand register, and a written-byte mask so that base
        data never overwrites written bytes.
      - tracker_buffer (unit, both fill orders): passes.
-       dr10_atomic_fill_order (top level): known issue 4.
+       dr10_atomic_fill_order and atomic_over_silent_owner (top level):
+       pass in both simulators.
    * - DR-11
      - Field widths did not add up. The SF entry counted a separate valid
        bit (54 bits), the SLC tags were sized at 0.75 Mbit, and the masks
@@ -167,8 +168,7 @@ the following table, with the state of the RTL.
      - Interface rows C1 to C3 and I1 to I3. Owner data goes to memory only
        and the SLC copy is invalidated in the same transaction. Without
        owner data a dirty SLC copy is written and marked clean.
-     - dt_maint (top level): known issue 5, the walk engine is not
-       built.
+     - dt_maint (top level): passes in both simulators.
    * - SR-2
      - A lookup that needed an SF way in a set where every unlocked way's
        line had a live entry replayed for as long as new requests kept those
@@ -178,7 +178,7 @@ the following table, with the state of the RTL.
        back-invalidation of that way's line is linked directly behind the
        line's active entry.
      - tracker_claim and pipe_sf_victim (unit): pass. sr2_sf_claim (top
-       level): known issue 1.
+       level): passes in both simulators.
    * - SR-3
      - A maintenance operation could report done while dirty lines it had
        cleaned still sat in the write-back buffer, so memory read by another
@@ -186,8 +186,7 @@ the following table, with the state of the RTL.
      - major
      - A slice reports done only after its walk and after every write then
        in its write-back buffer or write table has its B response.
-     - sr3_maint_drain (top level): known issue 5, the walk engine is
-       not built.
+     - sr3_maint_drain (top level): passes in both simulators.
    * - SR-4
      - A read whose memory read failed had no defined outcome. The
        requester could install poisoned data in a valid state while the SF
@@ -197,5 +196,4 @@ the following table, with the state of the RTL.
        keeps no copy and still acknowledges, and the completion pass removes
        it from the SF. Writes and atomics on failed base data are answered
        ERROR.
-     - sr4_mem_err_read (top level): passes in the second simulator,
-       known in Verilator (known issue 14).
+     - sr4_mem_err_read (top level): passes in both simulators.

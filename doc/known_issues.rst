@@ -13,20 +13,20 @@ Lisburn-HN Known Issues
 Present state
 =============
 
-Every unit has been built except the maintenance walk engine, and every
-unit's own tests pass in both simulators (``make test``). The whole design
-passes ``make lint`` and ``make elab`` as lhn_top. At the top level the
-block serves single reads, writebacks and forwards, but the top-level tests
-in ``dv/top/tests.txt`` do not pass yet and are listed there with the
-``known`` prefix. A release has every feature built and no known data
-corruption or hang, so the tree is not releasable.
+Every unit of the architecture is built and runs at the top level, the
+maintenance walk engine and far atomics included. Every unit's own tests
+pass in both simulators, and the whole design passes ``make lint``,
+``make elab`` and ``make formal``. The top-level tests that still fail are
+marked ``known`` in ``dv/top/tests.txt`` and are listed below with their
+reason. Issue 1 answers a write with a false error and poisons its data, and
+issue 5 is a missed clock, so the tree is not releasable.
 
 ==========
 Known list
 ==========
 
 The known issues are given in the following table, one line and a reason
-each. Issues 1 and 3 can corrupt data.
+each.
 
 .. list-table::
    :header-rows: 1
@@ -36,78 +36,87 @@ each. Issues 1 and 3 can corrupt data.
      - Issue
      - Reason
    * - 1
-     - Under parallel traffic a slice issues a pass to a set or bank that
-       the pipeline reports busy, and the SF read collides with a write
-     - Seen at the top level (bw_slc_hit, rst_idle, dt_reads readback) as
-       the pipeline checker's pass-hazard and bank-collision assertions,
-       then wrong snoops and two M holders of one line. The tracker's issue
-       selection does not yet honour every busy report of the pipeline.
+     - A partial write over a unique owner (row W4) reads its base beside
+       INV_DATA, so a memory read error answers ERROR and poisons words even
+       when the owner supplied the data
+     - The protocol models' decision that the SLC or memory is read only
+       after a silent owner has answered is followed by ATOMIC (rows A3 and
+       A4) but not yet by WR_UNIQUE_PTL. rand_errors fails on it.
    * - 2
-     - A protocol error event from the tracker is dropped when the event
-       holding register of its source is still full
-     - Found by reasoning. Two slice-detected protocol errors in
-       consecutive cycles from one source count once.
+     - err_data_corr and err_data_uncorr fail
+     - The test reads INJ_CTRL before the SLC data write that carries the
+       injection, so PENDING is still set. Not yet separated into a test or
+       a design fault.
    * - 3
-     - A single-bit error in a word stored with the poison check pattern can
-       decode as a corrected error, and the poison is then lost
-     - With 8 check bits over 64 data bits no pattern can stay detectable
-       under every single-bit error. The unit test data_poison_flip shows it.
+     - dr4_wb_victim_same_set fails with "no dirty victim reached memory"
+     - Its stimulus never holds more than about 7 lines of the set in the
+       SLC, so every fill finds an empty way and no dirty victim exists. The
+       test must be rewritten to fill the set.
    * - 4
-     - ATOMIC is not executed at home
-     - The atomics ALU (lhn_atomic) is built and passes its own tests, but
-       the tracker does not use it yet. The old-value beat returns with
-       resp_err set (fair_one_line_atomic, dt_atomics, cc_cas_15_sharers).
+     - One atomic on a line whose memory read failed on one beat only
+       poisons only its own word
+     - The memory unit poisons the failed beat only, and the reference model
+       expects every word of the line poisoned. The testbench's memory model
+       always fails both beats, so no top-level test sees this. The poison
+       of an atomic's operand beat is ignored.
    * - 5
-     - The maintenance walk engine is not built
-     - The registers exist, but a clean, invalidate or flush reports done
-       without any transaction (dt_maint, reg_maint, sr3_maint_drain,
-       dr6_flush_full_sf, dr7_clean_migratory).
+     - The full top misses 480 MHz at the slow corner by 222 ps
+     - Measured by ``make synth`` (estimate after buffering). The worst
+       paths run from the tracker's allocation state through the issue pick
+       to the pass register in every slice (128 to 222 ps), from the
+       pipeline's P2 valid to the pass register (130 ps), from the pipeline's
+       P4 to the slice's event output (106 ps), and through the tracker's
+       link FIFO (23 ps). The issue pick and the event output were
+       registered after that run, and ``make synth`` has not been run again.
+       The maintenance walk's candidate pick has not been timed.
    * - 6
-     - The first APB access after reset returns zero
-     - The configuration block sits behind the reset synchronizer, so an
-       access in the first cycle after rst_n rises meets logic still in
-       reset, and PREADY is high during reset (rst_first_cycle).
-   * - 7
-     - Beat order on a slice's DAT out breaks under I/O reads, and I/O reads
-       then return halves of lines that the line never held
-     - Seen in io_bursts. The slice DAT out merge asserts "beat 1 before
-       its beat 0".
-   * - 8
-     - FWD_NO_DATA is counted on the requester's port instead of the
-       snooped port
-     - Seen in perr_slice.
-   * - 9
-     - The throughput target is not met, and the atomic order target is not
-       measured
-     - bw_slc_hit measured 0.32 beats per cycle against 3.2, because issue
-       1 keeps the lines out of the SLC. fair_one_line_atomic waits on
-       issue 4. lat_slc_hit (15 cycles) and fair_one_line (in order, no
-       retry) met their limits in the second simulator.
-   * - 10
-     - The fabric misses 480 MHz by 534 ps, and a whole slice by 31 ps
-     - Measured by ``make synth``. The REQ oldest-stamp arbitration drives
-       ready through a tree of stamp compares, and the DAT out queues pop
-       on the same cycle's ready. The slice path runs from the pipeline's P2
-       to its victim choice.
-   * - 11
-     - lhn_top does not synthesize
-     - A 7,616-bit table in the I/O write path is held in flops outside a
-       RAM wrapper, over the synthesis array limit.
-   * - 12
      - The tracker alone does not route
-     - ``make pnr TOP=lhn_tracker`` ends with 1,988 router DRC violations in
-       the channels between its 28 register-file macros.
+     - ``make pnr TOP=lhn_tracker`` ended with 1,988 router DRC violations
+       in the channels between its 28 register-file macros. Not run again.
+   * - 7
+     - Line and branch coverage is under its target and is not run in CI
+     - ``make coverage`` over the unit test lists gave 87.9% of lines and
+       90.7% of branches. The top-level testbench has not been measured with
+       coverage, and the test plan's cover points are not yet collected.
+   * - 8
+     - The formal jobs cover three small units only
+     - ``make formal`` proves the FIFO, the age arbiter and the requester
+       port's credits. Exclusive ownership, the pass-hazard rule and
+       progress of the tracker are checked in simulation only.
+   * - 9
+     - The time of ``.ci/run`` on 2 cores is estimated, not measured
+     - A run pinned to 2 cores of a loaded machine reached the top-level
+       Verilator build's limit. From CPU times the run is estimated at about
+       26 minutes on 2 idle cores. A whole run on 8 cores, shared with other
+       work, took 1,247 s (84 minutes of CPU time).
+   * - 10
+     - Walk passes of the maintenance engine are not in the issue pick's
+       history of recent passes
+     - Found by reasoning. It is safe while a walk pass writes no array and
+       the walk holds back lookups of its sets, which holds today, but no
+       assertion ties the two.
+   * - 11
+     - Several ways or words in error in one read count as one event
+     - The pipeline reports one SF and one tag record per pass, and the data
+       array one record per beat. Found by reading the RTL.
+   * - 12
+     - lat_forward meets its 8-cycle limit with no margin
+     - The registered fabric outputs added one cycle. It measured 8 cycles
+       port to port.
    * - 13
-     - Formal proofs and line, branch and functional coverage are not run
-     - They join CI once every unit runs at the top level.
+     - A maintenance walk visits every set index even for a small range,
+       and a held group waits for the requests that already looked up in it
+     - A requester that never sends COMP_ACK would therefore stall the walk
+       and the lookups of that group. Found by reasoning.
    * - 14
-     - In Verilator only, the first reset edge leaves PREADY, the interrupt
-       and some checkers wrong, and sr4_mem_err_read ends with a C++ heap
-       fault
-     - Seen in the top-level tests that pass in the second simulator
-       (smoke_writeback, lat_slc_hit, fair_one_line and others stay known
-       for this). Not yet traced.
+     - A READ_ONCE entry is freed before its data array beats leave, so
+       those beats carry the HTID of an entry that may already be reused
+     - The slice DAT out checker keys beat order on target port and
+       transaction ID for this reason. Found while tracing I/O reads. No
+       fault was seen from it.
    * - 15
-     - The protocol models are not finished
-     - ``make model`` runs the message-level and pipeline models, but their
-       report (the protocol models document) is not written yet.
+     - The testbench leaves some RAS fields unchecked
+     - The WAY field of a capture is not checked, syndromes are checked
+       only for being nonzero, rand_errors does not check that each
+       injection was logged, and the reference model does not model fatal
+       SF or tag errors, so those tests reset the block afterwards.

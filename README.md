@@ -33,8 +33,10 @@ port.
 - AXI4 I/O port (64 reads and 64 writes outstanding) whose reads snoop and
   whose writes invalidate.
 - One AXI4 memory master per slice (64 reads and 32 writes outstanding).
-- APB4 registers for error capture, counters, interrupt, ECC error
-  injection, and clean or invalidate by address range or full flush.
+- APB4 registers for error capture per class, counters, interrupt and ECC
+  error injection.
+- Maintenance walks in every slice at once: clean, invalidate, or clean and
+  invalidate by address range, and a full flush.
 
 The ports, messages, outcomes and registers are specified in
 [doc/interface.rst](doc/interface.rst), the design in
@@ -46,10 +48,14 @@ software is [sw/lhn_regs.h](sw/lhn_regs.h).
 ## Use
 
 ```
-make lint    # lint of the shipped build
-make test    # unit and top-level tests, including the targets
-make elab    # synthesis read of the whole design
-make model   # protocol model check, run outside CI
+make lint      # lint of the shipped build
+make test      # unit and top-level tests, including the targets
+make elab      # synthesis read of the whole design
+make formal    # proofs of small units
+make mutants   # planted faults against their tests
+make model     # protocol model check, run outside CI
+make coverage  # line and branch coverage, run outside CI
+make synth     # synthesis of the full top, run outside CI
 ```
 
 The tools that run each step, and their versions, are listed in
@@ -58,19 +64,23 @@ The tools that run each step, and their versions, are listed in
 ## Results
 
 The targets are the specification's. The figures below were measured by the
-named top-level tests in the second simulator. The tests are in `make test`,
-where lat_slc_hit and fair_one_line still fail in Verilator on a reset fault
-and bw_slc_hit fails outright, so they are listed as known issues
-(doc/known_issues.rst).
+named top-level tests of `make test`, and each was the same in both
+simulators. Timing was measured by `make synth` on the full top at the slow
+corner of the reference flow. Open items are in
+[doc/known_issues.rst](doc/known_issues.rst).
 
-| Target                                          | Limit        | Measured                | Test (`make test`) |
-|-------------------------------------------------|--------------|-------------------------|--------------------|
-| SLC-hit read, first beat after acceptance       | 18 cycles    | 15 cycles               | lat_slc_hit        |
-| Forward, port to port                           | 8 cycles     | 7 cycles                | lat_forward        |
-| Forward, whole read less the owner's time       | 26 cycles    | 21 cycles               | lat_forward        |
-| Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 0.32, not met           | bw_slc_hit         |
+| Target                                          | Limit        | Measured                | Measured by   |
+|-------------------------------------------------|--------------|-------------------------|---------------|
+| SLC-hit read, first beat after acceptance       | 18 cycles    | 17 cycles               | lat_slc_hit   |
+| Forward, port to port beyond the owner's time   | 8 cycles     | 8 cycles                | lat_forward   |
+| Forward, whole read less the owner's time       | 26 cycles    | 24 cycles               | lat_forward   |
+| Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 3.95                    | bw_slc_hit    |
 | 16 RD_UNIQUE to one line, order and retries     | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line |
-| 16 ATOMIC to one line, order and retries        | 0 out of order, 1 retry at most | not measured, atomics not executed | fair_one_line_atomic |
+| 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line_atomic |
+| Clock at the slow corner                        | 480 MHz (2,083 ps) | missed by 222 ps  | make synth    |
+
+The synthesis figures of the full top (1,753,342 cells, 2,540,746 um2) are
+given with their paths in [syn/README.rst](syn/README.rst).
 
 ## Layout
 
