@@ -71,7 +71,7 @@ Verification Plan) and in ``make test``.
        and registers a dirty victim in the write-back buffer at once.
      - pipe_slc_victim (unit): passes. dr4_wb_victim_same_set (top
        level): fails, because its stimulus never makes a dirty victim
-       (known issue 3). rand_same_set passes.
+       (known issue 2). rand_same_set passes.
    * - DR-5
      - A back-invalidation could wait on the lookups it served. Its victim
        line had queued entries that later needed an SF way, and its dirty
