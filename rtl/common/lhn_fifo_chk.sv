@@ -70,7 +70,7 @@ module lhn_fifo_chk #(
   always @(posedge clk) begin
     if (rst_n) begin
       a_order :
-      assert (!out_valid || out_data == model_entry_q[0])
+      assert (!out_valid || out_data === model_entry_q[0])
       else $error("lhn_fifo head %h, expected %h", out_data, model_entry_q[0]);
 
       a_count_exact :
@@ -119,7 +119,7 @@ module lhn_fifo_chk #(
   else $error("lhn_fifo flags disagree with count");
 
   a_order_sva :
-  assert property (out_valid |-> out_data == model_entry_q[0])
+  assert property (out_valid |-> out_data === model_entry_q[0])
   else $error("lhn_fifo head %h, expected %h", out_data, model_entry_q[0]);
 `endif
 
