@@ -21,10 +21,153 @@ module lhn_fab_in_switch_chk
     input logic [NUM_SLICES-1:0]                     skid_ready
 );
 
+  // The output register and its skid entry hold a slice's messages in flight
+  localparam int ModelDepth = 2;
+  localparam int ModelCountWidth = $clog2(ModelDepth + 1);
+  localparam int WaitWidth = $clog2(SOURCES + 1);
+
+  logic [NUM_SLICES-1:0][        SOURCES-1:0] slice_request;
+  logic [NUM_SLICES-1:0][        SOURCES-1:0] slice_taken;
+  logic [NUM_SLICES-1:0][          WIDTH-1:0] taken_data;
+  logic [NUM_SLICES-1:0]                      delivered;
+  logic [NUM_SLICES-1:0]                      free_before_q;
+  logic [NUM_SLICES-1:0][ModelCountWidth-1:0] model_count_q;
+  logic [     WIDTH-1:0]                      model_entry_q [NUM_SLICES][ModelDepth];
+  logic [ WaitWidth-1:0]                      wait_q        [NUM_SLICES][   SOURCES];
+  logic [NUM_SLICES-1:0]                      order_ok;
+  logic [NUM_SLICES-1:0]                      room_ok;
+  logic [NUM_SLICES-1:0]                      take_ok;
+  logic [NUM_SLICES-1:0]                      wait_ok;
+
+  // ---------------------------------------------------------------------------
+  // Reference queues in acceptance order
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      taken_data[slice] = '0;
+      for (int source = 0; source < SOURCES; source++) begin
+        slice_request[slice][source] = src_valid[source] &&
+                                       (src_slice[source] == SLICE_ID_WIDTH'(slice));
+        slice_taken[slice][source] = slice_request[slice][source] && src_ready[source];
+        if (slice_taken[slice][source]) begin
+          taken_data[slice] = taken_data[slice] | src_data[source];
+        end
+      end
+      delivered[slice] = dst_valid[slice] && dst_ready[slice];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_count_q <= '0;
+      free_before_q <= '0;
+    end else begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        model_count_q[slice] <= model_count_q[slice] + ModelCountWidth'(slice_taken[slice] != '0)
+                                - ModelCountWidth'(delivered[slice]);
+        free_before_q[slice] <= !dst_valid[slice] || dst_ready[slice];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      if (delivered[slice]) begin
+        for (int slot = 0; slot < ModelDepth - 1; slot++) begin
+          model_entry_q[slice][slot] <= model_entry_q[slice][slot+1];
+        end
+      end
+      if (slice_taken[slice] != '0) begin
+        model_entry_q[slice][32'(model_count_q[slice])-32'(delivered[slice])] <= taken_data[slice];
+      end
+    end
+  end
+
+  // Cycles a head waits while its slice's output was free in the cycle before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        for (int source = 0; source < SOURCES; source++) begin
+          wait_q[slice][source] <= '0;
+        end
+      end
+    end else begin
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        for (int source = 0; source < SOURCES; source++) begin
+          if (!slice_request[slice][source] || slice_taken[slice][source]) begin
+            wait_q[slice][source] <= '0;
+          end else if (free_before_q[slice] && (32'(wait_q[slice][source]) < SOURCES)) begin
+            wait_q[slice][source] <= wait_q[slice][source] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      order_ok[slice] = (dst_valid[slice] == (model_count_q[slice] != '0)) &&
+                        (!dst_valid[slice] || (dst_data[slice] == model_entry_q[slice][0]));
+      room_ok[slice]  = (32'(model_count_q[slice]) + 32'(slice_taken[slice] != '0)
+                         - 32'(delivered[slice])) <= ModelDepth;
+      take_ok[slice] = ((slice_taken[slice] & (slice_taken[slice] - 1'b1)) == '0);
+      wait_ok[slice] = 1'b1;
+      for (int source = 0; source < SOURCES; source++) begin
+        wait_ok[slice] &= 32'(wait_q[slice][source]) < SOURCES;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Immediate assertions, also proved formally
+  // ---------------------------------------------------------------------------
+
+  // A slice's output must carry exactly the messages taken for it, in the
+  // order taken, so none is lost, repeated or reordered. A head must be
+  // taken within SOURCES - 1 cycles in which its slice's output was free.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_delivery_order :
+      assert (&order_ok)
+      else $error("switch output %b disagrees with the messages taken", order_ok);
+
+      a_delivery_room :
+      assert (&room_ok)
+      else $error("switch took a message with its output full, slices %b", room_ok);
+
+      a_take_single :
+      assert (&take_ok)
+      else $error("switch took several messages for one slice, slices %b", take_ok);
+
+      a_wait_bound :
+      assert (&wait_ok)
+      else $error("switch head waited %0d free cycles or more, slices %b", SOURCES, wait_ok);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Concurrent assertions
+  // ---------------------------------------------------------------------------
+
+  // The formal front end takes no sequences, so these stay in simulation
+`ifndef FORMAL
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_ready_valid :
+  default disable iff (!rst_n); a_delivery_order_sva :
+  assert property (&order_ok)
+  else $error("switch output %b disagrees with the messages taken", order_ok);
+
+  a_delivery_room_sva :
+  assert property (&room_ok)
+  else $error("switch took a message with its output full, slices %b", room_ok);
+
+  a_wait_bound_sva :
+  assert property (&wait_ok)
+  else $error("switch head waited %0d free cycles or more, slices %b", SOURCES, wait_ok);
+
+  a_ready_valid :
   assert property ((src_ready & ~src_valid) == '0)
   else $error("switch took an empty source");
 
@@ -62,6 +205,7 @@ module lhn_fab_in_switch_chk
     ))
     else $error("source %0d head changed while waiting", source);
   end
+`endif
 
 endmodule
 

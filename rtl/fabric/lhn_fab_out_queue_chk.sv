@@ -12,6 +12,7 @@ module lhn_fab_out_queue_chk #(
     input logic                               clk,
     input logic                               rst_n,
     input logic                               in_valid,
+    input logic                               in_ready,
     input logic [   OUTPUTS-1:0]              in_dest,
     input logic [     DEPTH-1:0]              entry_valid_q,
     input logic [     DEPTH-1:0][OUTPUTS-1:0] entry_dest_q,
@@ -22,6 +23,8 @@ module lhn_fab_out_queue_chk #(
 );
 
   logic [CountWidth-1:0] valid_count;
+  logic [CountWidth-1:0] model_count_q [OUTPUTS];
+  logic [   OUTPUTS-1:0] count_ok;
 
   always_comb begin
     valid_count = '0;
@@ -30,10 +33,74 @@ module lhn_fab_out_queue_chk #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Entries held per output
+  // ---------------------------------------------------------------------------
+
+  // Counts rise on a push and fall on a take, so a lost or repeated entry
+  // shows as a live entry count that differs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int output_index = 0; output_index < OUTPUTS; output_index++) begin
+        model_count_q[output_index] <= '0;
+      end
+    end else begin
+      for (int output_index = 0; output_index < OUTPUTS; output_index++) begin
+        logic [CountWidth-1:0] taken_count;
+        taken_count = '0;
+        for (int slot = 0; slot < WINDOW; slot++) begin
+          taken_count = taken_count + CountWidth'(head_take[slot] &&
+                                                  entry_dest_q[slot][output_index]);
+        end
+        model_count_q[output_index] <= model_count_q[output_index]
+                                       + CountWidth'(in_valid && in_ready && in_dest[output_index])
+                                       - taken_count;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int output_index = 0; output_index < OUTPUTS; output_index++) begin
+      logic [CountWidth-1:0] live_count;
+      live_count = '0;
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        live_count = live_count + CountWidth'(entry_valid_q[slot] && !entry_gone_q[slot] &&
+                                              entry_dest_q[slot][output_index]);
+      end
+      count_ok[output_index] = (live_count == model_count_q[output_index]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Immediate assertions, also proved formally
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_entries_kept :
+      assert (&count_ok)
+      else
+        $error(
+            "lhn_fab_out_queue live entries disagree with pushes and takes, outputs %b", count_ok
+        );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Concurrent assertions
+  // ---------------------------------------------------------------------------
+
+  // The formal front end takes no sequences, so these stay in simulation
+`ifndef FORMAL
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_count_bound :
+  default disable iff (!rst_n); a_entries_kept_sva :
+  assert property (&count_ok)
+  else
+    $error("lhn_fab_out_queue live entries disagree with pushes and takes, outputs %b", count_ok);
+
+  a_count_bound :
   assert property (32'(count_q) <= DEPTH)
   else $error("lhn_fab_out_queue count %0d exceeds %0d", count_q, DEPTH);
 
@@ -83,6 +150,7 @@ module lhn_fab_out_queue_chk #(
         );
     end
   end
+`endif
 
 endmodule
 
@@ -94,6 +162,7 @@ bind lhn_fab_out_queue lhn_fab_out_queue_chk #(
     .clk          (clk),
     .rst_n        (rst_n),
     .in_valid     (in_valid),
+    .in_ready     (in_ready),
     .in_dest      (in_dest),
     .entry_valid_q(entry_valid_q),
     .entry_dest_q (entry_dest_q),
