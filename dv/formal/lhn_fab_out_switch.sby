@@ -1,0 +1,24 @@
+# -----------------------------------------------------------------------------
+# lhn_fab_out_switch.sby
+# Slice-to-port switch delivery, order and wait bound proof
+# -----------------------------------------------------------------------------
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL --top lhn_fab_out_switch_formal lhn_pkg.sv lhn_rr_arb.sv lhn_skid.sv lhn_fab_out_queue.sv lhn_fab_out_queue_chk.sv lhn_fab_out_switch.sv lhn_fab_out_switch_chk.sv lhn_fab_out_switch_formal.sv
+prep -top lhn_fab_out_switch_formal
+
+[files]
+rtl/pkg/lhn_pkg.sv
+rtl/common/lhn_rr_arb.sv
+rtl/common/lhn_skid.sv
+rtl/fabric/lhn_fab_out_queue.sv
+rtl/fabric/lhn_fab_out_queue_chk.sv
+rtl/fabric/lhn_fab_out_switch.sv
+rtl/fabric/lhn_fab_out_switch_chk.sv
+dv/formal/lhn_fab_out_switch_formal.sv
