@@ -6,7 +6,10 @@
 module lhn_trk_grant
   import lhn_pkg::*;
   import lhn_trk_pkg::*;
-(
+#(
+    parameter int unsigned RETRY_DEPTH = RETRY_FIFO_DEPTH,
+    parameter int unsigned LINK_DEPTH  = NUM_ENTRIES
+) (
     input logic clk,
     input logic rst_n,
 
@@ -39,12 +42,11 @@ module lhn_trk_grant
     input  logic            grant_ready
 );
 
-  localparam int unsigned LinkDepth = NUM_ENTRIES;
-  localparam int unsigned LinkCountWidth = $clog2(LinkDepth + 1);
+  localparam int unsigned LinkCountWidth = $clog2(LINK_DEPTH + 1);
   localparam int unsigned Buckets = 256;
   localparam int unsigned BucketWidth = $clog2(Buckets);
   localparam int unsigned BucketCountWidth = 3;
-  localparam int unsigned PendingWidth = $clog2(NUM_CLASSES * RETRY_FIFO_DEPTH + 1);
+  localparam int unsigned PendingWidth = $clog2(NUM_CLASSES * RETRY_DEPTH + 1);
   localparam logic [BucketCountWidth-1:0] BucketFull = '1;
 
   logic              [ NUM_CLASSES-1:0]                       fifo_push;
@@ -89,7 +91,9 @@ module lhn_trk_grant
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
     assign fifo_push[class_index] = retry_push_valid && (retry_push_class == class_index);
 
-    lhn_trk_retry_fifo u_retry_fifo (
+    lhn_trk_retry_fifo #(
+        .DEPTH(RETRY_DEPTH)
+    ) u_retry_fifo (
         .clk       (clk),
         .rst_n     (rst_n),
         .push_valid(fifo_push[class_index]),
@@ -103,7 +107,7 @@ module lhn_trk_grant
 
     lhn_fifo #(
         .WIDTH  (ENTRY_WIDTH),
-        .DEPTH  (LinkDepth),
+        .DEPTH  (LINK_DEPTH),
         .OUT_REG(1'b0)
     ) u_link_fifo (
         .clk      (clk),
