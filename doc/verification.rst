@@ -596,19 +596,82 @@ The jobs are given in the following table, with their results as run by
        freed, so no credit is lost or duplicated.
      - abc pdr, unbounded
      - proved
-   * - Pass hazard
-     - none
-     - The tracker's pass-hazard rule (``a_pass_hazard``) needs the tracker
-       and the slice pipeline together, which is too large for a small job,
-       and has no formal job.
-     - none
-     - not run
+   * - lhn_fab_in_switch
+     - 3 sources, 4 slices, 2-bit messages
+     - Each slice output carries exactly the messages taken for that slice,
+       in the order taken, so none is lost, repeated or reordered and each
+       source keeps its own order per slice. At most one message is taken
+       per slice and cycle. A head waits at most 2 cycles (sources minus one)
+       in which its slice's output register was free in the cycle before.
+       Sources hold a head, unchanged, until it is taken.
+     - abc pdr, unbounded
+     - proved
+   * - lhn_fab_out_switch
+     - 4 slices of which 2 send, 2 ports, queues of 3 with a window of 2,
+       1-bit messages
+     - Each port receives each slice's messages to it in the order the slice
+       sent them, none lost or repeated. Each slice queue holds, per port,
+       exactly the entries pushed and not yet taken. A slice that offers a
+       message to a port is taken within 3 cycles (slices minus one) in
+       which the port's output register was free in the cycle before.
+       Slices hold a message until it is taken and name existing ports.
+     - abc pdr, unbounded
+     - proved
+   * - lhn_trk_grant
+     - 64 entries with free phases, retry FIFOs of 3, link FIFOs of 2
+     - Each CRD_GRANT goes to the oldest retried request of its class whose
+       RETRY has left, so every retried request is granted exactly once and
+       in first-retry order. The reserved entry is free and of the class's
+       pool, and a general entry goes to an eviction only while no general
+       request waits. Reservations reach the link head in grant order. A
+       class is granted within 2 cycles in which it could be granted (one
+       to load its FIFO head from RAM, one for a grant to the other class).
+     - abc pdr, unbounded
+     - proved
+   * - lhn_trk_issue
+     - 4 of 64 entries in use, lines over 8 sets in 4 banks
+     - A pass is never presented to a set held by a pass presented in the
+       three cycles before (P1 to P3), nor to the bank that the pass
+       presented three cycles before writes in P4. At most one pass is
+       issued per cycle. The age arbiter is replaced by a free grant within
+       its proved rules (one-hot, among the requests, present whenever a
+       slot requests), so the rule holds for any such pick.
+     - abc pdr, unbounded
+     - proved
 
-Each job was also run against a copy of its unit with one fault put in (a
-registered FIFO output not loaded on a push into an empty FIFO, an age
-matrix that never marks new slots younger, a credit returned twice or freed
-buffers dropped), and each failed as expected. The wait and return bounds
-were also checked as tight, because one cycle less fails.
+Each proof starts from reset and takes its inputs free within the stated
+assumptions. The RSP and DAT inbound classes use ``lhn_fab_in_switch``, and
+the RSP and DAT outbound classes use ``lhn_fab_out_switch``, so these two
+jobs cover four of the fabric's six classes. The REQ switch (stamp order)
+and the snoop multicast have no parameter for the port count and no formal
+job. Their rules are checked in simulation by their bound checkers.
+
+The grant job assumes that the linking stage removes at most one
+reservation per cycle and only from a valid head, which
+``a_link_pop_single`` checks in simulation. The linking stage, the
+retried-line buckets and the snoop engine's answer collection have no
+formal job. The issue job checks the issue unit against the pipeline's
+stages as the design describes them, while ``a_pass_clear`` in the
+tracker's checker compares each pass with the pipeline's own busy report in
+simulation. Walk passes of the maintenance engine are outside both.
+
+The size reductions use the units' parameters. The retry and link FIFO
+depths of ``lhn_trk_grant`` are parameters whose defaults give the shipped
+depths (17 x 64 and 64).
+
+Each job was also run against a copy of its unit with one fault put in,
+and each failed as expected. The faults were a registered FIFO output not
+loaded on a push into an empty FIFO, an age matrix that never marks new
+slots younger, a credit returned twice or freed buffers dropped, a skid
+entry bypassed, a skid buffer that accepts while full, a round-robin
+pointer that never moves, an output queue that lets a younger entry pass an
+older one to the same port or never marks a taken entry gone, a grant turn
+that never alternates, an eviction granted a general entry while its own
+pool has one free, a retry FIFO head offered before its RETRY has left, and
+three of the issue unit's set and bank compares, each removed on its own. The wait
+bounds of the age arbiter, the credit return, the inbound switch and the
+grant were also checked as tight, because one cycle less fails. With two
+slices sending, the outbound switch's bound of 3 cycles is not reached.
 
 ========================
 Line and branch coverage
