@@ -559,8 +559,8 @@ when ``FORMAL`` is defined. A harness per job in ``dv/formal`` starts the
 unit from reset and adds the assumptions on its inputs. Where a property
 needs the other end of a link, it is placed in the harness.
 
-The jobs are given in the following table, with their results as run by
-``make formal``.
+The jobs are given in the following table, with their results and times
+as run by ``make formal`` on one core.
 
 .. list-table::
    :header-rows: 1
@@ -577,7 +577,7 @@ The jobs are given in the following table, with their results as run by
        repeated or reordered. The count matches the pushes and pops, and
        ready and valid follow the flags.
      - abc pdr, unbounded
-     - proved
+     - proved in 1 s
    * - lhn_age_arb
      - 4 slots
      - The grant is one-hot, lies within the requests, exists whenever a slot
@@ -586,7 +586,7 @@ The jobs are given in the following table, with their results as run by
        granted and a granted slot requests again only after its next
        allocation.
      - abc pdr, unbounded
-     - proved
+     - proved in 1 s
    * - lhn_port_credit
      - 4 credits
      - Nothing is owed before the initial return, and at most the credit
@@ -595,7 +595,7 @@ The jobs are given in the following table, with their results as run by
        count again within 5 cycles (credits plus one) of the last buffer
        freed, so no credit is lost or duplicated.
      - abc pdr, unbounded
-     - proved
+     - proved in 1 s
    * - lhn_fab_in_switch
      - 3 sources, 4 slices, 2-bit messages
      - Each slice output carries exactly the messages taken for that slice,
@@ -605,7 +605,7 @@ The jobs are given in the following table, with their results as run by
        in which its slice's output register was free in the cycle before.
        Sources hold a head, unchanged, until it is taken.
      - abc pdr, unbounded
-     - proved
+     - proved in 1 s
    * - lhn_fab_out_switch
      - 4 slices of which 2 send, 2 ports, queues of 3 with a window of 2,
        1-bit messages
@@ -616,7 +616,7 @@ The jobs are given in the following table, with their results as run by
        which the port's output register was free in the cycle before.
        Slices hold a message until it is taken and name existing ports.
      - abc pdr, unbounded
-     - proved
+     - proved in 55 s
    * - lhn_trk_grant
      - 64 entries with free phases, retry FIFOs of 3, link FIFOs of 2
      - Each CRD_GRANT goes to the oldest retried request of its class whose
@@ -627,7 +627,16 @@ The jobs are given in the following table, with their results as run by
        class is granted within 2 cycles in which it could be granted (one
        to load its FIFO head from RAM, one for a grant to the other class).
      - abc pdr, unbounded
-     - proved
+     - proved in 48 s
+   * - lhn_trk_link
+     - The linking stage with the grant job's FIFO sizes, 64 entries with
+       free state
+     - The linking stage removes at most one reservation per cycle, and
+       only from a class whose link head is valid, which the grant job
+       assumes and the retried-line counter relies on. The grant's other
+       checks are removed from this job.
+     - abc pdr, unbounded
+     - proved in 19 s
    * - lhn_trk_issue
      - 4 of 64 entries in use, lines over 8 sets in 4 banks
      - A pass is never presented to a set held by a pass presented in the
@@ -637,7 +646,7 @@ The jobs are given in the following table, with their results as run by
        its proved rules (one-hot, among the requests, present whenever a
        slot requests), so the rule holds for any such pick.
      - abc pdr, unbounded
-     - proved
+     - proved in 1 s
 
 Each proof starts from reset and takes its inputs free within the stated
 assumptions. The RSP and DAT inbound classes use ``lhn_fab_in_switch``, and
@@ -647,10 +656,10 @@ and the snoop multicast have no parameter for the port count and no formal
 job. Their rules are checked in simulation by their bound checkers.
 
 The grant job assumes that the linking stage removes at most one
-reservation per cycle and only from a valid head, which
-``a_link_pop_single`` checks in simulation. The linking stage, the
-retried-line buckets and the snoop engine's answer collection have no
-formal job. The issue job checks the issue unit against the pipeline's
+reservation per cycle and only from a valid head, and the link job proves
+it with the linking stage in place. The retried-line buckets (which lines
+a newcomer must wait behind) and the snoop engine's answer collection have
+no formal job. The issue job checks the issue unit against the pipeline's
 stages as the design describes them, while ``a_pass_clear`` in the
 tracker's checker compares each pass with the pipeline's own busy report in
 simulation. Walk passes of the maintenance engine are outside both.
@@ -667,11 +676,20 @@ entry bypassed, a skid buffer that accepts while full, a round-robin
 pointer that never moves, an output queue that lets a younger entry pass an
 older one to the same port or never marks a taken entry gone, a grant turn
 that never alternates, an eviction granted a general entry while its own
-pool has one free, a retry FIFO head offered before its RETRY has left, and
-three of the issue unit's set and bank compares, each removed on its own. The wait
-bounds of the age arbiter, the credit return, the inbound switch and the
-grant were also checked as tight, because one cycle less fails. With two
-slices sending, the outbound switch's bound of 3 cycles is not reached.
+pool has one free, a retry FIFO head offered before its RETRY has left, a
+resend linked without a valid link head, and three of the issue unit's set
+and bank compares, each removed on its own. The wait bounds of the age
+arbiter, the credit return, the inbound switch and the grant were also
+checked as tight, because one cycle less fails. With two slices sending,
+the outbound switch's bound of 3 cycles is not reached. The queue fault and
+the grant turn fault were also run in the fabric and tracker unit
+testbenches in the second simulator, where the new assertions fired in both
+their immediate and concurrent forms.
+
+In the grant and issue jobs a failed proof ends as ERROR rather than FAIL,
+because the conversion of the pdr engine's counterexample into a trace
+stops on these designs. The job still fails. To see the trace, the job is
+run again with ``mode bmc`` and the smtbmc engine.
 
 ========================
 Line and branch coverage
