@@ -560,7 +560,8 @@ unit from reset and adds the assumptions on its inputs. Where a property
 needs the other end of a link, it is placed in the harness.
 
 The jobs are given in the following table, with their results and times
-as run by ``make formal`` on one core.
+from one run of ``make formal`` on one core, which took 2 minutes 8 seconds
+in all. The times vary by about a third from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -577,7 +578,7 @@ as run by ``make formal`` on one core.
        repeated or reordered. The count matches the pushes and pops, and
        ready and valid follow the flags.
      - abc pdr, unbounded
-     - proved in 1 s
+     - proved in 2 s
    * - lhn_age_arb
      - 4 slots
      - The grant is one-hot, lies within the requests, exists whenever a slot
@@ -586,7 +587,7 @@ as run by ``make formal`` on one core.
        granted and a granted slot requests again only after its next
        allocation.
      - abc pdr, unbounded
-     - proved in 1 s
+     - proved in under 1 s
    * - lhn_port_credit
      - 4 credits
      - Nothing is owed before the initial return, and at most the credit
@@ -595,7 +596,7 @@ as run by ``make formal`` on one core.
        count again within 5 cycles (credits plus one) of the last buffer
        freed, so no credit is lost or duplicated.
      - abc pdr, unbounded
-     - proved in 1 s
+     - proved in under 1 s
    * - lhn_fab_in_switch
      - 3 sources, 4 slices, 2-bit messages
      - Each slice output carries exactly the messages taken for that slice,
@@ -616,7 +617,7 @@ as run by ``make formal`` on one core.
        which the port's output register was free in the cycle before.
        Slices hold a message until it is taken and name existing ports.
      - abc pdr, unbounded
-     - proved in 55 s
+     - proved in 36 s
    * - lhn_trk_grant
      - 64 entries with free phases, retry FIFOs of 3, link FIFOs of 2
      - Each CRD_GRANT goes to the oldest retried request of its class whose
@@ -627,7 +628,7 @@ as run by ``make formal`` on one core.
        class is granted within 2 cycles in which it could be granted (one
        to load its FIFO head from RAM, one for a grant to the other class).
      - abc pdr, unbounded
-     - proved in 48 s
+     - proved in 55 s
    * - lhn_trk_link
      - The linking stage with the grant job's FIFO sizes, 64 entries with
        free state
@@ -636,7 +637,7 @@ as run by ``make formal`` on one core.
        assumes and the retried-line counter relies on. The grant's other
        checks are removed from this job.
      - abc pdr, unbounded
-     - proved in 19 s
+     - proved in 18 s
    * - lhn_trk_issue
      - 4 of 64 entries in use, lines over 8 sets in 4 banks
      - A pass is never presented to a set held by a pass presented in the
@@ -646,7 +647,7 @@ as run by ``make formal`` on one core.
        its proved rules (one-hot, among the requests, present whenever a
        slot requests), so the rule holds for any such pick.
      - abc pdr, unbounded
-     - proved in 1 s
+     - proved in 2 s
 
 Each proof starts from reset and takes its inputs free within the stated
 assumptions. The RSP and DAT inbound classes use ``lhn_fab_in_switch``, and
