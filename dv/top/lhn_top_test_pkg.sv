@@ -193,12 +193,13 @@ package lhn_top_test_pkg;
           cfg.set_backpressure(80);
         end
         "dr4_wb_victim_same_set": begin
-          cfg.footprint       = FP_SAME_SLC_SET;
-          cfg.footprint_lines = 24;
-          cfg.cache_lines     = 3;
-          cfg.issue_pct       = 40;
+          cfg.cache_lines       = 3;
+          cfg.issue_pct         = 40;
           cfg.weight[ACT_EVICT] = 40;
           cfg.weight[ACT_STORE] = 40;
+          cfg.mem_write_lat_min = 16;
+          cfg.mem_write_lat_max = 240;
+          cfg.set_backpressure(90);
         end
         "rand_backpressure": begin
           cfg.footprint       = FP_SMALL;
@@ -1211,11 +1212,6 @@ package lhn_top_test_pkg;
       check(hits("U2") - prior == 20, $sformatf("%0d UPGRADE from O of 20 reached row U2", hits("U2") - prior));
     endtask
 
-    task dr4_wb_victim_same_set();
-      random_run();
-      foreach (env.mem[s]) check(env.mem[s].writes_done > 0 || s != 1, "no dirty victim reached memory");
-    endtask
-
     task dr7_clean_migratory();
       cfg.weight[ACT_RD_SHARED] = 5;
       cfg.weight[ACT_RD_UNIQUE] = 40;
@@ -1248,6 +1244,248 @@ package lhn_top_test_pkg;
       end
       check(status[1], "DONE never set after the B responses");
       env.ref_home.maint_touch(0, 0, 1'b1);
+      check_memory_clean(0, 0, 1'b1);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // SLC victims of lines whose writebacks are in flight
+    // -------------------------------------------------------------------------
+
+    // Memory writes of the watched lines. A line's last written-back value is
+    // held in the SLC until it shows in memory, and a victim write carries the
+    // value the line held before its writeback of the current round.
+    lhn_laddr_t watch_lines[$];
+    int         watch_slice;
+    bit         watch_on;
+    lhn_line_t  written_back[lhn_laddr_t];
+    lhn_line_t  slc_value[lhn_laddr_t];
+    bit         writeback_issued[lhn_laddr_t];
+    int         memory_writes;
+    int         victim_writes;
+    int         racing_victims;
+    longint     last_memory_write;
+
+    // Slice by the address map, XOR of PA[7+2k:6+2k] for k = 0 to 20
+    function int map_slice(lhn_laddr_t line);
+      bit [1:0] fold;
+      fold = '0;
+      for (int k = 0; k < LINE_ADDR_WIDTH / 2; k++) fold ^= line[2*k+:2];
+      return int'(fold);
+    endfunction
+
+    // Line index of one SLC set of one slice. PA[16] (index bit 0) picks one
+    // of the set's two SF sets, and PA[19:18] makes up the slice.
+    function lhn_laddr_t set_line(int slice, bit [SLC_SET_WIDTH-1:0] set, int index);
+      lhn_laddr_t line;
+      line                       = '0;
+      line[SLC_SET_WIDTH-1:0]    = set;
+      line[11:10]                = 2'(index);
+      line[LINE_ADDR_WIDTH-1:14] = 28'(index >> 2) + 28'h0_0D40;
+      line[13:12]                = 2'(map_slice(line) ^ slice);
+      return line;
+    endfunction
+
+    function int sf_half(lhn_laddr_t line);
+      return int'(line[SLC_SET_WIDTH]);
+    endfunction
+
+    function void shuffle_lines(ref lhn_laddr_t lines[$]);
+      for (int i = lines.size() - 1; i > 0; i--) begin
+        int         k;
+        lhn_laddr_t swap;
+        k        = int'(rng.below(i + 1));
+        swap     = lines[i];
+        lines[i] = lines[k];
+        lines[k] = swap;
+      end
+    endfunction
+
+    function bit held_in_slc(lhn_laddr_t line);
+      return written_back.exists(line) && env.store.read(line) != written_back[line];
+    endfunction
+
+    task watch_memory();
+      int        outstanding[lhn_laddr_t];
+      lhn_line_t seen[lhn_laddr_t];
+      foreach (watch_lines[i]) begin
+        outstanding[watch_lines[i]] = 0;
+        seen[watch_lines[i]]        = env.store.read(watch_lines[i]);
+      end
+      while (watch_on) begin
+        env.wait_cycles(1);
+        foreach (watch_lines[i]) begin
+          lhn_laddr_t line;
+          int         count;
+          lhn_line_t  data;
+          line  = watch_lines[i];
+          count = env.mem[watch_slice].wr_line.exists(line) ? env.mem[watch_slice].wr_line[line] : 0;
+          if (count > outstanding[line]) begin
+            memory_writes++;
+            last_memory_write = lhn_clock::now;
+          end
+          outstanding[line] = count;
+
+          // Data that the line held in the SLC before this round's writeback
+          data = env.store.read(line);
+          if (data != seen[line]) begin
+            seen[line]        = data;
+            last_memory_write = lhn_clock::now;
+            if (writeback_issued.exists(line)) begin
+              if (slc_value.exists(line) && data == slc_value[line]) begin
+                victim_writes++;
+                racing_victims++;
+              end
+            end else if (written_back.exists(line) && data == written_back[line]) begin
+              victim_writes++;
+            end
+          end
+        end
+      end
+    endtask
+
+    // Waits until the slice's memory port has been quiet for a while, so
+    // that every victim in the write-back buffer has reached memory
+    task settle_memory();
+      env.quiesce();
+      while (lhn_clock::now - last_memory_write < 300 || !env.mem[watch_slice].idle()) env.wait_cycles(1);
+    endtask
+
+    // One round: every line the SLC holds dirty is read shared (the SLC keeps
+    // it), further lines are read from memory up to the SF ways of each half,
+    // every line is stored to, and all are written back at once in random
+    // order. The fills of the new lines then pick victims among lines whose
+    // own writebacks are arriving.
+    task victim_round(int round, lhn_laddr_t pool[$]);
+      lhn_laddr_t lines[$];
+      lhn_laddr_t fresh[2][$];
+      int         count[2];
+      int         resident;
+      int         gap;
+      lhn_rn_op   ops[$];
+      int         port_of[lhn_laddr_t];
+      int         victims_before;
+      int         racing_before;
+
+      // Lines for the round
+      count    = '{0, 0};
+      resident = 0;
+      foreach (pool[i]) begin
+        if (held_in_slc(pool[i])) begin
+          lines.push_back(pool[i]);
+          count[sf_half(pool[i])]++;
+          resident++;
+        end else begin
+          fresh[sf_half(pool[i])].push_back(pool[i]);
+        end
+      end
+      check(resident <= SLC_WAYS, $sformatf("round %0d: %0d lines of the set hold written-back data that is not in memory",
+                                            round, resident));
+      for (int h = 0; h < 2; h++) begin
+        shuffle_lines(fresh[h]);
+        while (count[h] < SF_WAYS && fresh[h].size() > 0) begin
+          lines.push_back(fresh[h].pop_front());
+          count[h]++;
+        end
+      end
+      shuffle_lines(lines);
+      foreach (lines[i]) port_of[lines[i]] = i % NUM_REQ_PORTS;
+
+      // Reads
+      foreach (lines[i]) begin
+        lhn_opcode_e op;
+        op = (!held_in_slc(lines[i]) && rng.chance(50)) ? OP_RD_UNIQUE : OP_RD_SHARED;
+        ops.push_back(env.rn[port_of[lines[i]]].issue(op, lines[i]));
+      end
+      foreach (ops[k]) begin
+        check(ops[k] != null, "a read could not be issued");
+        if (ops[k] == null) return;
+        env.wait_op(ops[k]);
+        check(ops[k].rstate == CS_E || ops[k].rstate == CS_M,
+              $sformatf("round %0d: %0s of line %0s, alone in the caches, granted %0s", round, ops[k].op.name(),
+                        lhn_addr_str(ops[k].line), ops[k].rstate.name()));
+      end
+      foreach (lines[i]) env.rn[port_of[lines[i]]].store(lines[i]);
+      env.wait_cycles(1);
+
+      // Writebacks, issued together or a few cycles apart
+      slc_value.delete();
+      writeback_issued.delete();
+      victims_before = victim_writes;
+      racing_before  = racing_victims;
+      gap            = int'(rng.below(4));
+      ops.delete();
+      shuffle_lines(lines);
+      foreach (lines[i]) begin
+        lhn_laddr_t line;
+        int         port;
+        line = lines[i];
+        port = port_of[line];
+        if (written_back.exists(line)) slc_value[line] = written_back[line];
+        written_back[line]     = env.rn[port].cache[line].data;
+        writeback_issued[line] = 1'b1;
+        ops.push_back(env.rn[port].issue(OP_WB_DIRTY, line));
+        if (gap > 0) env.wait_cycles(int'(rng.below(gap + 1)));
+      end
+      foreach (ops[k]) begin
+        check(ops[k] != null, "a writeback could not be issued");
+        if (ops[k] == null) return;
+        env.wait_op(ops[k]);
+        check(!ops[k].got_error, $sformatf("round %0d: WB_DIRTY of line %0s answered ERROR", round,
+                                           lhn_addr_str(ops[k].line)));
+      end
+      settle_memory();
+      $display("round %0d: %0d lines (%0d from the SLC), gap %0d, %0d victims, %0d with their writeback issued",
+               round, lines.size(), resident, gap, victim_writes - victims_before, racing_victims - racing_before);
+    endtask
+
+    task dr4_wb_victim_same_set();
+      lhn_laddr_t              pool[$];
+      bit [SLC_SET_WIDTH-1:0]  set;
+      int                      rounds;
+      int                      resident;
+
+      // Three lines per SF way of one SLC set in one slice
+      watch_slice = int'(rng.below(NUM_SLICES));
+      set         = SLC_SET_WIDTH'(rng.below(SLC_SETS));
+      for (int i = 0; i < 3 * SLC_WAYS; i++) begin
+        lhn_laddr_t line;
+        line = set_line(watch_slice, set, i);
+        check(lhn_slice_of_line(line) == watch_slice,
+              $sformatf("line %0s is in slice %0d by the address map and %0d by the package", lhn_addr_str(line),
+                        watch_slice, lhn_slice_of_line(line)));
+        pool.push_back(line);
+      end
+      $display("slice %0d SLC set %03h, %0d lines", watch_slice, set, pool.size());
+      watch_lines = pool;
+      watch_on    = 1'b1;
+      fork
+        watch_memory();
+      join_none
+
+      rounds = 12;
+      for (int round = 0; round < rounds; round++) victim_round(round, pool);
+      resident = 0;
+      foreach (pool[i]) if (held_in_slc(pool[i])) resident++;
+      check(resident <= SLC_WAYS, $sformatf("%0d lines of the set hold written-back data that is not in memory",
+                                            resident));
+      watch_on = 1'b0;
+      env.wait_cycles(2);
+      $display("%0d memory writes of the set, %0d dirty victims, %0d with their own writeback issued", memory_writes,
+               victim_writes, racing_victims);
+      check(victim_writes > 0, "no dirty victim reached memory");
+      check(racing_victims > 0, "no dirty victim was a line whose own writeback had been issued");
+
+      // Random traffic on the set's lines
+      foreach (env.rn[p]) env.rn[p].footprint = pool;
+      env.footprint = pool;
+      env.random_traffic(1'b1);
+      env.wait_cycles(int'(cfg.run_cycles));
+      env.random_traffic(1'b0);
+      foreach (env.rn[p]) env.rn[p].evict_all();
+      env.quiesce();
+
+      // Memory holds every line's value after a flush
+      maint(MAINT_FLUSH, 0, 0);
       check_memory_clean(0, 0, 1'b1);
     endtask
 
