@@ -1,5 +1,6 @@
 -f rtl/lhn_top.f
 -f rtl/lhn_top_chk.f
+-f dv/cover/cover.f
 +incdir+dv/env
 dv/env/lhn_ctl_if.sv
 dv/env/lhn_rn_if.sv
