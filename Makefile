@@ -97,7 +97,7 @@ pnr:
 	$(PNR_RUN)
 
 # -----------------------------------------------------------------------------
-# Formal and coverage, outside CI until every unit runs at the top level
+# Formal and coverage
 # -----------------------------------------------------------------------------
 
 FORMAL_JOBS ?= $(sort $(wildcard dv/formal/*.sby))
@@ -116,42 +116,50 @@ formal:
 	if [[ $$status -ne 0 ]]; then echo "formal: FAILED"; else echo "formal: all proofs passed"; fi; \
 	exit $$status
 
-COVERAGE_DIR   := $(BUILD)/coverage
-COVERAGE_LIMIT := 90
+COVERAGE_DIR        := $(BUILD)/coverage
+COVERAGE_LIMIT      := 90
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+
+# Output of the test run whose data is checked. When it exists, as in CI after
+# make test, no test is run, and otherwise the Verilator tests are run first.
+# Further logs of later runs may follow it, and a test counts by its last run.
+COVERAGE_TEST_LOG ?= $(COVERAGE_DIR)/test.log
 
 # Test lists to run, every list under dv/ when empty
 COVERAGE_LISTS ?=
 
 # Counts rtl/ only. The bound checkers hold assertions rather than design, and
 # the macro models stand in for the memories, so both are left out.
-COVERAGE_KEEP := ^SF:rtl/
-COVERAGE_SKIP := _chk[.]sv$$|^SF:rtl/common/models/
+COVERAGE_KEEP := ^rtl/
+COVERAGE_SKIP := _chk[.]sv$$|^rtl/common/models/
 
-# Sums the lcov data of the design files into a percentage
-define coverage_sum
-awk -v type=$(1) -v keep_pattern='$(COVERAGE_KEEP)' -v skip_pattern='$(COVERAGE_SKIP)' \
-  -v limit=$(COVERAGE_LIMIT) ' \
-  /^SF:/ { keep = $$0 ~ keep_pattern && $$0 !~ skip_pattern } \
-  keep && /^DA:/ && type == "line" { split($$0, f, ","); total++; hit += f[2] > 0 } \
-  keep && /^BRDA:/ && type == "branch" { split($$0, f, ","); total++; hit += f[4] != "-" && f[4] > 0 } \
-  END { if (total == 0) { print type " coverage: no points found"; exit 2 } \
-        printf "%s coverage of rtl/: %d of %d points, %.1f%%\n", type, hit, total, 100 * hit / total; \
-        exit (100 * hit < limit * total) }' $(COVERAGE_DIR)/$(1).info
-endef
+# Design files, each of which must carry points or be excluded whole
+COVERAGE_SOURCES := rtl/**/*.sv
+
+# Files whose cover points must all be hit
+COVERAGE_COVERS := dv/cover/*.sv rtl/**/*_chk.sv
+
+# Extra Verilator flags of the coverage builds, beside the line and branch
+# coverage that the test script adds
+COVERAGE_VERILATOR := --coverage-user
 
 coverage:
-	@status=0; rm -f $(COVERAGE_DIR)/sim/verilator/*.dat; \
-	LHN_COVERAGE=1 LHN_SIMS=verilator LHN_TESTS="$(TESTS)" dv/run_tests.sh $(COVERAGE_LISTS) || status=1; \
-	shopt -s nullglob; data=($(COVERAGE_DIR)/sim/verilator/*.dat); \
-	if [[ $${#data[@]} -eq 0 ]]; then echo "coverage: no coverage data written"; exit 1; fi; \
-	verilator_coverage --write $(COVERAGE_DIR)/merged.dat "$${data[@]}" || exit 1; \
-	for type in line branch; do \
-	  verilator_coverage --filter-type $$type --write-info $(COVERAGE_DIR)/$$type.info \
-	    $(COVERAGE_DIR)/merged.dat || exit 1; \
-	done; \
-	$(call coverage_sum,line) || status=1; \
-	$(call coverage_sum,branch) || status=1; \
-	if [[ $$status -ne 0 ]]; then echo "coverage: FAILED, the limit is $(COVERAGE_LIMIT)% with every test passing"; \
+	@set -o pipefail; status=0; mkdir -p $(COVERAGE_DIR); \
+	if [[ -f $(firstword $(COVERAGE_TEST_LOG)) ]]; then \
+	  echo "coverage: using the test runs of $(COVERAGE_TEST_LOG), remove them to run the tests again"; \
+	else \
+	  rm -f $(COVERAGE_DIR)/sim/verilator/*.dat; \
+	  LHN_COVERAGE=1 LHN_VERILATOR_EXTRA="$(COVERAGE_VERILATOR)" LHN_SIMS=verilator LHN_TESTS="$(TESTS)" \
+	    dv/run_tests.sh $(COVERAGE_LISTS) 2>&1 | tee $(firstword $(COVERAGE_TEST_LOG)).part; \
+	  mv $(firstword $(COVERAGE_TEST_LOG)).part $(firstword $(COVERAGE_TEST_LOG)); \
+	fi; \
+	python3 dv/coverage/check_coverage.py --test-log $(COVERAGE_TEST_LOG) \
+	  --data-dir $(COVERAGE_DIR)/sim/verilator --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --limit $(COVERAGE_LIMIT) --keep '$(COVERAGE_KEEP)' --skip '$(COVERAGE_SKIP)' \
+	  --covers $(foreach pattern,$(COVERAGE_COVERS),'$(pattern)') \
+	  --sources $(foreach pattern,$(COVERAGE_SOURCES),'$(pattern)') --report $(COVERAGE_DIR)/report.txt || status=1; \
+	if [[ $$status -ne 0 ]]; then \
+	  echo "coverage: FAILED, the limit is $(COVERAGE_LIMIT)% with every test passing and every cover point hit"; \
 	else echo "coverage: met"; fi; \
 	exit $$status
 
