@@ -276,6 +276,18 @@ package lhn_top_test_pkg;
           cfg.snp_delay_max   = 0;
           cfg.cache_lines     = 4;
         end
+        "rand_slow_writes": begin
+          cfg.footprint         = FP_LARGE;
+          cfg.footprint_lines   = 2048;
+          cfg.cache_lines       = 64;
+          cfg.max_outstanding   = 32;
+          cfg.issue_pct         = 60;
+          cfg.weight[ACT_EVICT] = 30;
+          cfg.weight[ACT_STORE] = 30;
+          cfg.mem_write_lat_min = 350;
+          cfg.mem_write_lat_max = 400;
+          cfg.set_backpressure(90);
+        end
         "dr9_wb_reorder": begin
           cfg.mem_write_lat_min = 2;
           cfg.mem_write_lat_max = 300;
@@ -316,6 +328,7 @@ package lhn_top_test_pkg;
         "dt_evictions":           dt_evictions();
         "dt_writes":              dt_writes();
         "dt_atomics":             dt_atomics();
+        "dt_slc_cells":           dt_slc_cells();
         "dt_read_once":           dt_read_once();
         "dt_binv":                dt_binv();
         "dt_maint":               dt_maint();
@@ -355,9 +368,15 @@ package lhn_top_test_pkg;
         "perr_message":           perr_message();
         "perr_slice":             perr_slice();
         "perr_io_burst":          perr_io_burst();
+        "perr_fwd_unique_no_data": perr_fwd_unique_no_data();
+        "perr_once_no_data":      perr_once_no_data();
         "reg_reset_access":       reg_reset_access();
         "reg_maint":              reg_maint();
+        "reg_access_types":       reg_access_types();
+        "reg_capture_clear":      reg_capture_clear();
+        "reg_maint_before_init":  reg_maint_before_init();
         "io_bursts":              io_bursts();
+        "io_page_burst":          io_page_burst();
         "io_ordering":            io_ordering();
         "io_outstanding":         io_outstanding();
         "io_errors":              io_errors();
@@ -365,7 +384,7 @@ package lhn_top_test_pkg;
         "rst_mid_traffic":        rst_mid_traffic();
         "rst_during_init":        rst_during_init();
         "rand_coherence", "rand_one_line", "rand_large", "rand_same_set", "rand_backpressure",
-        "rand_tracker_full", "rand_io_mix", "rand_atomics":
+        "rand_tracker_full", "rand_io_mix", "rand_atomics", "rand_slow_writes":
                                   random_run();
         "rand_errors":            rand_errors();
         "rand_maint":             rand_maint();
@@ -773,6 +792,20 @@ package lhn_top_test_pkg;
       end
       atomic_case("A1", "SLC_DIRTY", ATOMIC_CAS, ATOMIC_SIZE_64, 1'b0);
       atomic_case("A2", "S", ATOMIC_CAS, ATOMIC_SIZE_32, 1'b0);
+    endtask
+
+    // Rows A1 and O1 on a clean SLC copy, and O1 on SLC copies under sharers
+    task dt_slc_cells();
+      string states[4] = '{"SLC_CLEAN", "SLC_DIRTY", "S_SLC_CLEAN", "S_SLC_DIRTY"};
+      atomic_case("A1", "SLC_CLEAN", ATOMIC_ADD, ATOMIC_SIZE_64, 1'b0);
+      atomic_case("A1", "SLC_CLEAN", ATOMIC_CAS, ATOMIC_SIZE_32, 1'b1);
+      foreach (states[k]) begin
+        lhn_laddr_t line;
+        line = fresh_line();
+        setup(line, states[k]);
+        io_line(1'b0, line, k);
+        release_line(line);
+      end
     endtask
 
     // -------------------------------------------------------------------------
@@ -2083,6 +2116,46 @@ package lhn_top_test_pkg;
                       before_count, after_count, reader_before, reader_after));
     endtask
 
+    // FWD_UNIQUE answered without data, which perr_slice leaves out
+    task perr_fwd_unique_no_data();
+      lhn_laddr_t line;
+      lhn_rn_op   o;
+      bit [31:0]  before_count;
+      bit [31:0]  after_count;
+      line = fresh_line();
+      setup(line, "UM");
+      read_counter(proto_count(1), before_count);
+      env.rn[1].snoop_no_data = 1'b1;
+      o = env.rn[4].issue(OP_RD_UNIQUE, line);
+      o.expect_error = 1'b1;
+      env.wait_op(o);
+      env.rn[1].snoop_no_data = 1'b0;
+      check(o.got_error, "FWD_UNIQUE without data was not answered RSPO_ERROR");
+      read_counter(proto_count(1), after_count);
+      check(after_count == before_count + 1, $sformatf("FWD_UNIQUE without data: PROTO_COUNT[1] %0d -> %0d",
+                                                       before_count, after_count));
+    endtask
+
+    // ONCE of an I/O read answered without data, which perr_slice leaves out
+    task perr_once_no_data();
+      lhn_laddr_t  line;
+      lhn_io_burst b;
+      bit [31:0]   before_count;
+      bit [31:0]   after_count;
+      line = fresh_line();
+      setup(line, "UM");
+      read_counter(proto_count(1), before_count);
+      env.rn[1].snoop_no_data = 1'b1;
+      b = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, 3);
+      env.io.submit(b);
+      env.wait_burst(b);
+      env.rn[1].snoop_no_data = 1'b0;
+      check(b.slverr, "ONCE without data: the I/O read was not answered SLVERR");
+      read_counter(proto_count(1), after_count);
+      check(after_count == before_count + 1, $sformatf("ONCE without data: PROTO_COUNT[1] %0d -> %0d",
+                                                       before_count, after_count));
+    endtask
+
     task perr_io_burst();
       lhn_io_burst b;
       lhn_laddr_t  line;
@@ -2160,6 +2233,115 @@ package lhn_top_test_pkg;
       expect_reg(REG_ERR_STATUS, 32'(1) << 10);
     endtask
 
+    // Access types of the registers that the other register tests leave out
+    task reg_access_types();
+      lhn_req_t  req;
+      bit [31:0] data;
+      bit        err;
+
+      // Read-only registers ignore writes and answer without an error
+      env.apb_write(REG_BUILD, 32'hFFFF_FFFF, err);
+      check(!err, "write to BUILD answered with an error");
+      expect_reg(REG_BUILD, 32'h0040_1104);
+      env.apb_write(REG_INIT_STATUS, 32'h0, err);
+      check(!err, "write to INIT_STATUS answered with an error");
+      expect_reg(REG_INIT_STATUS, 32'h0000_000F);
+      env.apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF, err);
+      check(!err, "write to IRQ_STATUS answered with an error");
+      expect_reg(REG_IRQ_STATUS, 32'h0);
+      env.apb_write(REG_MAINT_STATUS, 32'hFFFF_FFFF, err);
+      check(!err, "write to MAINT_STATUS answered with an error");
+      expect_reg(REG_MAINT_STATUS, 32'h0);
+      env.apb_write(capture(int'(ERR_PROTOCOL), REG_CAPTURE_INFO), 32'hFFFF_FFFF, err);
+      check(!err, "write to CAPTURE_INFO answered with an error");
+      expect_reg(capture(int'(ERR_PROTOCOL), REG_CAPTURE_INFO), 32'h0);
+
+      // Maintenance registers keep their fields, and START reads 0
+      expect_reg(REG_MAINT_CTRL, 32'h0);
+      env.apb_write(REG_MAINT_CTRL, 32'h0000_0002, err);
+      expect_reg(REG_MAINT_CTRL, 32'h0000_0002);
+      env.apb_write(REG_MAINT_BASE_LO, 32'h1234_567F, err);
+      expect_reg(REG_MAINT_BASE_LO, 32'h1234_5640);
+      env.apb_write(REG_MAINT_BASE_HI, 32'h0000_BEEF, err);
+      expect_reg(REG_MAINT_BASE_HI, 32'h0000_BEEF);
+      env.apb_write(REG_MAINT_LIM_LO, 32'h2345_67C1, err);
+      expect_reg(REG_MAINT_LIM_LO, 32'h2345_67C0);
+      env.apb_write(REG_MAINT_LIM_HI, 32'h0000_CAFE, err);
+      expect_reg(REG_MAINT_LIM_HI, 32'h0000_CAFE);
+      env.apb_write(REG_MAINT_CTRL, 32'h0, err);
+      env.apb_write(REG_MAINT_BASE_LO, 32'h0, err);
+      env.apb_write(REG_MAINT_BASE_HI, 32'h0, err);
+      env.apb_write(REG_MAINT_LIM_LO, 32'h0, err);
+      env.apb_write(REG_MAINT_LIM_HI, 32'h0, err);
+      expect_reg(REG_MAINT_LIM_HI, 32'h0);
+
+      // Any write clears a protocol counter
+      req        = '0;
+      req.addr   = lhn_addr_of(fresh_line());
+      req.opcode = lhn_opcode_e'(4'hA);
+      req.txn_id = 6'd50;
+      bad_request(3, req, 'h01);
+      read_counter(proto_count(3), data);
+      check(data == 32'd1, $sformatf("PROTO_COUNT[3] is %0d after one error", data));
+      env.apb_write(proto_count(3), 32'h5A5A_5A5A, err);
+      check(!err, "write to PROTO_COUNT answered with an error");
+      expect_reg(proto_count(3), 32'h0);
+    endtask
+
+    // Clearing writes swept across the cycle of a protocol error, so that one
+    // falls in the event's cycle. The bit then stays set with the new capture.
+    task reg_capture_clear();
+      lhn_req_t  req;
+      lhn_rn_op  o;
+      bit [31:0] before_count;
+      bit [31:0] after_count;
+      bit [31:0] status;
+      bit [31:0] info;
+      bit        err;
+      int        kept;
+      int        cleared;
+      kept    = 0;
+      cleared = 0;
+      req        = '0;
+      req.addr   = lhn_addr_of(fresh_line());
+      req.opcode = lhn_opcode_e'(4'hB);
+      req.txn_id = 6'd51;
+      for (int delay = 0; delay < 48; delay++) begin
+        read_counter(proto_count(2), before_count);
+        o = env.rn[2].issue_raw(req, 1'b1);
+        env.wait_cycles(delay);
+        env.apb_write(REG_ERR_STATUS, 32'(1) << ERR_PROTOCOL, err);
+        env.wait_op(o);
+        check(o.got_error, $sformatf("delay %0d: no RSPO_ERROR", delay));
+        read_counter(proto_count(2), after_count);
+        check(after_count == before_count + 1, $sformatf("delay %0d: PROTO_COUNT[2] %0d -> %0d", delay,
+                                                         before_count, after_count));
+        env.apb_read(REG_ERR_STATUS, status, err);
+        if (status[ERR_PROTOCOL]) begin
+          kept++;
+          read_counter(capture(int'(ERR_PROTOCOL), REG_CAPTURE_INFO), info);
+          check(info[31] && info[7:0] == 8'h01, $sformatf("delay %0d: capture info %08h", delay, info));
+          env.apb_write(REG_ERR_STATUS, 32'(1) << ERR_PROTOCOL, err);
+        end else begin
+          cleared++;
+        end
+      end
+      check(kept > 0 && cleared > 0, $sformatf("the clearing writes did not cross the event: %0d kept, %0d cleared",
+                                               kept, cleared));
+    endtask
+
+    // START during initialization is refused, and no operation runs
+    task reg_maint_before_init();
+      bit err;
+      env.reset_dut(4);
+      env.apb_write(REG_MAINT_CTRL, 32'h0000_0010, err);
+      check(err, "START before initialization not refused");
+      env.wait_init();
+      expect_reg(REG_MAINT_STATUS, 32'h0);
+      expect_reg(REG_ERR_STATUS, 32'h0);
+      random_run();
+    endtask
+
     // -------------------------------------------------------------------------
     // I/O port
     // -------------------------------------------------------------------------
@@ -2194,6 +2376,26 @@ package lhn_top_test_pkg;
       env.io.random_on = 1'b1;
       env.wait_cycles(int'(cfg.run_cycles / 2));
       env.io.random_on = 1'b0;
+    endtask
+
+    // INCR bursts over one whole 4 KB page, 64 lines each
+    task io_page_burst();
+      lhn_io_burst       b;
+      bit [PA_WIDTH-1:0] page;
+      page = lhn_addr_of(fresh_line()) & ~PA_WIDTH'(12'hFFF);
+      b = env.io.make(1'b1, page, AXI_BURST_INCR, 5, 127, 2);
+      check(b.len == 8'd127, "the page write was cut at the page boundary");
+      env.io.submit(b);
+      env.wait_burst(b);
+      b = env.io.make(1'b0, page, AXI_BURST_INCR, 5, 127, 3);
+      env.io.submit(b);
+      env.wait_burst(b);
+      b = env.io.make(1'b1, page, AXI_BURST_INCR, 4, 255, 4, 1'b1);
+      env.io.submit(b);
+      env.wait_burst(b);
+      b = env.io.make(1'b0, page, AXI_BURST_INCR, 4, 255, 5);
+      env.io.submit(b);
+      env.wait_burst(b);
     endtask
 
     task io_ordering();
