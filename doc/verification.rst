@@ -169,6 +169,10 @@ tests are given in the following table.
      - Every row of the failed-transaction table, with memory errors and
        injected ECC errors
      - planned
+   * - dt_slc_cells
+     - A1 on a clean SLC copy, O1 on clean and dirty SLC copies with and
+       without sharers
+     - passes in the second simulator
 
 Corner cases of the requirements
 --------------------------------
@@ -316,6 +320,12 @@ message changes no line. The tests are given in the following table.
    * - perr_io_burst
      - IO_BAD_BURST for each illegal burst kind
      - planned
+   * - perr_fwd_unique_no_data
+     - FWD_NO_DATA for a FWD_UNIQUE
+     - passes in the second simulator
+   * - perr_once_no_data
+     - FWD_NO_DATA for the ONCE of an I/O read
+     - known issue
 
 Registers and RAS
 -----------------
@@ -348,6 +358,16 @@ The register and RAS tests are given in the following table.
      - Start, busy, done, refused writes while busy and before
        initialization
      - planned
+   * - reg_access_types
+     - Writes to the read-only registers, the maintenance registers read
+       back, a write that clears PROTO_COUNT
+     - passes in the second simulator
+   * - reg_capture_clear
+     - Clearing writes swept across the cycle of a protocol error
+     - passes in the second simulator
+   * - reg_maint_before_init
+     - START during initialization refused
+     - passes in the second simulator
 
 Each error class is provoked by its own test, which reads ERR_STATUS,
 IRQ_STATUS, ``hn_irq``, ERR_COUNT and the capture block over APB, checks
@@ -414,6 +434,9 @@ The I/O port tests are given in the following table.
    * - io_errors
      - SLVERR from memory errors and poisoned data, exclusive access
      - planned
+   * - io_page_burst
+     - INCR bursts over one whole 4 KB page, 64 lines each
+     - passes in the second simulator
 
 Reset
 -----
@@ -479,6 +502,11 @@ flops started from random values. They are given in the following table.
    * - rand_reset
      - Resets at random points under traffic
      - planned
+   * - rand_slow_writes
+     - Large footprint with many evictions and stores, memory writes of
+       350 to 400 cycles, so that the write table and the write-back buffer
+       fill
+     - passes in the second simulator
 
 =======
 Targets
@@ -501,46 +529,85 @@ fair_one_line  First-arrival order, one retry at most       ``make test``   plan
 Cover points
 ============
 
-The functional cover points are given in the following table. Each is
-collected from the testbench's monitors.
+Each bin of a cover point is one SVA ``cover property`` in a cover module of
+``dv/cover``. The module is bound into the unit whose signals it reads, so
+the bins are compiled into the top-level testbench and into no unit
+testbench. A bin that reads a request's outcome samples it when the pass that
+decided it leaves the pipeline without a replay. Verilator's user coverage
+writes the bins into the same data as line and branch coverage, and ``make
+coverage`` fails when a bin has never been hit in any slice or port. The
+cover points and their bins are given in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 16 64 20
 
    * - Cover point
      - Bins
+     - Cover module
    * - Outcome cell
-     - Every row of the outcome tables, crossed with SLC hit clean, hit
-       dirty and miss where the row reads or writes the SLC
+     - Every row of the outcome tables (R1 to R10, U1 to U5, E1 to E7, W1 to
+       W6, A1 to A4, O1 to O3, B1 to B3, C1 to C3, I1 to I3). Rows R1, R2,
+       R5, R6, W1, W2, W5, A1 and O1 are crossed with SLC miss, hit clean
+       and hit dirty, E1 with SLC hit and miss, C1 and I1 with a dirty SLC
+       copy and without, and W6 with each SF state.
+     - lhn_pipe_cover
    * - Snoop answer
-     - Snoop opcode crossed with the responder's state, eviction pending or
-       not
+     - The answer of the snooped owner or holder for each row of the snoop
+       table that the home can tell apart (new state and data), and each
+       snoop answered without data
+     - lhn_snoop_cover
    * - Retry
-     - RETRY per class, CRD_GRANT, resend, new request retried behind an
-       unfilled reservation, freed general entry granted to EVICT
+     - RETRY and CRD_GRANT per class, a resend, a resend that is linked at
+       once and one that is parked, a new request retried behind retried
+       requests while an entry is free, an EVICT request allocated to a
+       general entry, a CRD_GRANT of class EVICT on a general entry, both
+       classes ready to be granted in one cycle
+     - lhn_top_cover, lhn_trk_alloc_cover, lhn_trk_grant_cover
    * - SF way
-     - Invalid way taken, victim back-invalidated (S, O, U), claim
+     - Invalid way taken, victim back-invalidated (rows B1 to B3), claim
+     - lhn_pipe_cover
    * - SLC way
-     - Hit, clean victim, dirty victim, no way so written to memory
+     - Hit, invalid way taken, clean victim, dirty victim, no way so
+       written to memory
+     - lhn_pipe_cover
    * - Crossings
-     - Eviction crossing each snoop type, racing upgrades, stale eviction
+     - A snoop of each opcode to a port with an eviction of the line
+       outstanding, two UPGRADE requests for one line in one cycle and in
+       adjacent cycles, stale eviction (row E5)
+     - lhn_top_cover, lhn_pipe_cover
    * - Buffers full
-     - Tracker pool full per pool, write-back buffer full, write table full,
-       64 memory reads outstanding, data array queue full
+     - Each tracker pool full, write-back buffer full, write table full, 64
+       memory reads outstanding on a slice, as many memory reads
+       outstanding as there are general entries, data array queue full
+     - lhn_trk_alloc_cover, lhn_pipe_cover, lhn_mem_wr_cover, lhn_top_cover
    * - Errors
-     - Every protocol cause, every ECC class, memory read and write errors,
-       poisoned data read, written and sent to memory
+     - Every protocol cause, every error class, memory read and write
+       answered SLVERR and DECERR, poisoned data read by a requester,
+       poisoned beat written, I/O read and write answered SLVERR
+     - lhn_cfg_ras_cover, lhn_top_cover
    * - Registers
-     - Every register read and written, every PSLVERR case, capture event
-       in the clearing cycle
+     - Every register read and written, the counter arrays read and
+       written, each capture field read, each PSLVERR case, a class event
+       in the cycle that clears its status bit
+     - lhn_cfg_ras_cover
    * - I/O bursts
-     - Burst type crossed with size, lines per burst 1 and up to 64,
-       full, partial and empty lines
+     - Burst type crossed with size, an INCR burst within one line and one
+       over 64 lines, full, partial and empty lines of a write
+     - lhn_top_cover, lhn_io_write_cover
    * - Maintenance
-     - Each operation, empty range, range edges, traffic during the walk
+     - CLEAN, CLEAN_INV and FLUSH, empty range, the line at the base and
+       the line below the limit, tracker passes during the walk
+     - lhn_maint_walk_cover
    * - Reset
-     - Reset during initialization, under traffic, first-cycle access
+     - Reset during initialization, under traffic, APB access in the first
+       cycle after reset
+     - lhn_top_cover
+
+Only the general entries read memory, and the read ID is the tracker entry,
+so at most 50 reads can be outstanding on a slice. The bin of 64 reads can
+therefore never be hit and is excluded, and the bin of 50 reads stands for a
+full read path.
 
 =============
 Formal proofs
@@ -614,50 +681,143 @@ were also checked as tight, because one cycle less fails.
 Line and branch coverage
 ========================
 
-``make coverage`` builds the top-level testbench and the unit testbenches
-with Verilator line and branch coverage, runs the test lists, merges the
-data with ``verilator_coverage`` and prints the line and branch percentages
-of ``rtl/``. Points are counted per instance. The target is 90% of both,
-and the target fails when either is lower or any test fails. It is not yet
-run in CI, although every unit now runs at the top level, because the
-top-level lists have not been measured and the unit lists alone miss the
-line target (below), so CI would fail. This is a known issue.
-``COVERAGE_LISTS`` limits the run to named test lists.
+``make coverage`` measures the line and branch coverage of ``rtl/`` and the
+cover points of the Cover points section, with Verilator. It takes the data
+of a test run in which every Verilator bench was built with line, branch and
+user coverage (``LHN_COVERAGE=1``) and every run wrote its data beside its
+log. In CI the test stage is that run, and ``make coverage`` only merges and
+checks its data. Run alone, without a test log in ``build/coverage``, it
+runs every test list in Verilator first. ``COVERAGE_LISTS`` limits that run
+to named test lists, and ``COVERAGE_TEST_LOG`` names the log of another run.
 
-The files left out of the count are given in the following table.
+Only the data of passing runs is counted. A line or a branch counts once for
+its source, over all instances of its module, and it is covered when any
+instance hits it. Counting per instance would make the 256 tracker entries
+about nine tenths of all branch points. The target is 90% of the lines and
+90% of the branches. ``make coverage`` fails when either is lower, when a
+test outside the known issues failed, when a passing run left no data, when
+a design file carries no point and has no exclusion, when an exclusion
+removes nothing, or when a cover point has never been hit. It writes the
+figures of each file, the points not hit, the points excluded and the count
+of every cover point to ``build/coverage/report.txt``.
+
+The bound checker modules (``rtl/**/*_chk.sv``) hold assertions and
+reference models, and the macro models (``rtl/common/models``) stand in for
+the memories, so both are left out. Every other exclusion is listed with its
+reason in ``dv/coverage/exclusions.txt``. The kinds of exclusion are given in
+the following table.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Files
+   * - Exclusion
      - Reason
-   * - ``rtl/**/*_chk.sv``
-     - Bound checker modules hold assertions and reference models, not
-       design.
-   * - ``rtl/common/models``
-     - Simulation models of the memory macros, which are replaced by the
-       macros in the layout.
+   * - ``rtl/**/*_chk.sv``, ``rtl/common/models``
+     - Assertions and reference models, and simulation models of the memory
+       macros, which are replaced by the macros in the layout
+   * - Packages (``lhn_pkg``, ``lhn_io_pkg``, ``lhn_trk_pkg``,
+       ``lhn_secded_pkg``, ``lhn_ram_macro_pkg``), ``lhn_top``,
+       ``lhn_slice_dout``
+     - Verilator placed no point in them. The packages hold types,
+       constants and functions, and the other two hold only instances and
+       continuous assignments. The branches of the burst decoding functions
+       of ``lhn_io_pkg`` are therefore not measured, and the I/O burst
+       cover points stand in for them.
+   * - Default arms of the cases over every value of ``lhn_sf_plan_e`` and
+       ``lhn_slc_plan_e`` in ``lhn_pipe_decide``
+     - The case value is a constant of the decision table, so the arm
+       cannot be reached.
+   * - Saturation of ERR_COUNT and PROTO_COUNT
+     - It needs 2^32 events of one class or port.
+   * - Cover point of 64 memory reads outstanding
+     - Only the general entries read memory, so at most 50 reads are
+       outstanding.
 
-Only files built into at least one bench of the run carry points, so a
-figure from a subset of the test lists overstates the coverage of ``rtl/``.
+Results
+-------
 
-One run has been made, of ``make coverage`` with ``COVERAGE_LISTS`` set to
-the unit test lists, without the top-level testbench. Its results are given
-in the following table. Five pipeline unit tests failed in it, because their
-reference had not yet been updated for atomic rows A3 and A4, so the target
-failed. The top-level testbench has not been built with coverage.
+The figures of the latest run are given in the following table. It was one
+``make coverage`` with ``LHN_JOBS=2``, which built every bench and ran every
+test list in Verilator. All 138 tests outside the known issues passed, and
+the two known failing tests (dr4_wb_victim_same_set and rand_errors) were
+not counted. The new tests of the Cover points section were written after
+that run and are not in its figures (see below).
 
-==========  ====================  ==========  ======
-Measure     Points covered        Figure      Target
-==========  ====================  ==========  ======
-Line        1,567 of 1,783        87.9%       90%
-Branch      19,571 of 21,587      90.7%       90%
-==========  ====================  ==========  ======
+==============  ====================  ==========  ======  ====================
+Measure         Points covered        Figure      Target  Before exclusions
+==============  ====================  ==========  ======  ====================
+Line            1,942 of 1,945        99.8%       90%     1,942 of 1,947
+Branch          2,367 of 2,373        99.7%       90%     2,367 of 2,375
+Cover points    206 of 231            89.2%       all     one bin excluded
+==============  ====================  ==========  ======  ====================
 
-The functional cover points of the Cover points section are not yet
-collected by any covergroup, so ``make coverage`` does not report them and
-that part of the coverage requirement is open.
+Line and branch coverage meet the target, and the cover points do not, so
+``make coverage`` failed. The points not covered are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Point
+     - Cause
+   * - ``lhn_pipe_decide``, default arm of the case over the holder's
+       reported state
+     - Reached only by a snoop answer whose new_state is not an
+       ``lhn_cstate_e`` value. No port checks that field, and no test sends
+       such an answer.
+   * - ``lhn_pipe_decide``, clean data dropped when no SLC way can be taken
+     - Needs every way of the SLC set locked under a WB_CLEAN that misses.
+       No test reaches it (see also the no-way cover point below).
+   * - ``lhn_io_read``, RSPO_ERROR for an I/O read
+     - Reached only by a ONCE answered without data. Its test,
+       perr_once_no_data, fails and is a known issue.
+   * - ``lhn_trk_alloc``, a parked resend held while a back-invalidation or
+       maintenance entry links
+     - A timing coincidence that no test produced.
+
+The cover points that were never hit, and what was done about each, are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover points
+     - Disposition
+   * - Reads of MAINT_CTRL and of the four range registers, writes to
+       BUILD, INIT_STATUS, IRQ_STATUS, MAINT_STATUS, PROTO_COUNT and a
+       capture register
+     - New test reg_access_types
+   * - PSLVERR for START before initialization
+     - New test reg_maint_before_init
+   * - Class event in the clearing cycle
+     - New test reg_capture_clear, which sweeps the clearing write over 48
+       cycles around a protocol error
+   * - Rows A1 and O1 with a clean SLC hit
+     - New test dt_slc_cells
+   * - FWD_UNIQUE and ONCE answered without data
+     - New tests perr_fwd_unique_no_data and perr_once_no_data. The second
+       fails and is a known issue.
+   * - INCR burst over 64 lines
+     - io_bursts issues one, but from a line that is not page aligned, so
+       the testbench cuts it at the page boundary. New test io_page_burst.
+   * - Write table full, write-back buffer full
+     - New test rand_slow_writes, with memory writes of 350 to 400 cycles
+   * - SF claim, SLC set with no way, back-invalidation pool full
+     - No test yet. Each needs a directed scenario, and sr2_sf_claim does
+       not reach the claim path.
+   * - CLEAN answered by a port that no longer holds the line
+     - No test. A conforming requester cannot give this answer, because
+       the CLEAN is ordered before any eviction of the line that could
+       complete.
+   * - ``c_request_all_slices`` of the requester port checker
+     - No test reached it.
+
+The new tests pass in the second simulator. Their coverage run in Verilator
+needs a new build of the top-level testbench, and the figures above do not
+include it.
 
 ================
 CI and test time
