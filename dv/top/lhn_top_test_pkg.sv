@@ -332,6 +332,8 @@ package lhn_top_test_pkg;
         "dt_slc_cells":           dt_slc_cells();
         "dt_read_once":           dt_read_once();
         "dt_binv":                dt_binv();
+        "dt_binv_pool":           dt_binv_pool(20);
+        "dt_binv_pool_slow":      dt_binv_pool(100);
         "dt_maint":               dt_maint();
         "dt_failed":              dt_failed();
         "cc_racing_upgrades":     cc_racing_upgrades();
@@ -841,6 +843,29 @@ package lhn_top_test_pkg;
     function lhn_laddr_t sf_set_line(int slice, bit [10:0] set, int k);
       return lhn_make_line(slice, {3'(k), set}, 28'(k >> 1) + 28'h0300);
     endfunction
+
+    // Back-invalidations of six full SF sets at once, with snoop answers held
+    // back, so that every back-invalidation entry is busy
+    task dt_binv_pool(int hold);
+      lhn_rn_op ops[$];
+      int       prior;
+      for (int set = 0; set < 6; set++) begin
+        for (int i = 0; i < SF_WAYS; i++) begin
+          do_op(i, OP_RD_SHARED, sf_set_line(1, 11'h1A0 + 11'(set), i));
+        end
+      end
+      prior = hits("B3");
+      foreach (env.rn[p]) env.rn[p].snoop_hold = hold;
+      for (int set = 0; set < 6; set++) begin
+        ops.push_back(env.rn[set].issue(OP_RD_SHARED, sf_set_line(1, 11'h1A0 + 11'(set), SF_WAYS)));
+      end
+      foreach (ops[k]) env.wait_op(ops[k]);
+      foreach (env.rn[p]) env.rn[p].snoop_hold = 0;
+      check(hits("B3") >= prior + 6, $sformatf("%0d back-invalidations of six full SF sets",
+                                               hits("B3") - prior));
+      foreach (env.rn[p]) env.rn[p].evict_all();
+      env.quiesce();
+    endtask
 
     task dt_binv();
       string states[3] = '{"S", "O", "UE"};
