@@ -162,6 +162,13 @@ tests are given in the following table.
    * - dt_binv
      - B1 to B3, SLC hit, SLC miss with a free way, no free way
      - planned
+   * - dt_binv_pool
+     - Back-invalidations of six full SF sets at once, with snoop answers
+       held back 20 cycles
+     - passes in the second simulator
+   * - dt_binv_pool_slow
+     - The same with snoop answers held back 100 cycles
+     - known issue
    * - dt_maint
      - C1 to C3 and I1 to I3, range edges, empty range, FLUSH
      - planned
@@ -805,7 +812,12 @@ given in the following table.
        the testbench cuts it at the page boundary. New test io_page_burst.
    * - Write table full, write-back buffer full
      - New test rand_slow_writes, with memory writes of 350 to 400 cycles
-   * - SF claim, SLC set with no way, back-invalidation pool full
+   * - Back-invalidation pool full
+     - New test dt_binv_pool, with snoop answers held back 20 cycles. Its
+       variant dt_binv_pool_slow holds them back 100 cycles and fails,
+       because the reference model then counts 17 lines in one SF set. It
+       is a known issue.
+   * - SF claim, SLC set with no way
      - No test yet. Each needs a directed scenario, and sr2_sf_claim does
        not reach the claim path.
    * - CLEAN answered by a port that no longer holds the line
