@@ -827,9 +827,9 @@ given in the following table.
    * - ``c_request_all_slices`` of the requester port checker
      - No test reached it.
 
-The new tests pass in the second simulator. Their coverage run in Verilator
-needs a new build of the top-level testbench, and the figures above do not
-include it.
+The new tests pass in the second simulator, except the two known issues.
+They have not yet run in Verilator, so they are not in the figures above and
+are not yet shown to pass there.
 
 ================
 CI and test time
