@@ -61,10 +61,10 @@ module lhn_mem_rd
   localparam int unsigned DatWidth = $bits(lhn_dat_t);
 
   typedef enum logic [1:0] {
-    PORT_IDLE  = 2'd0,
-    PORT_BEAT0 = 2'd1,
-    PORT_BEAT1 = 2'd2
-  } port_state_e;
+    LINE_IDLE  = 2'd0,
+    LINE_BEAT0 = 2'd1,
+    LINE_BEAT1 = 2'd2
+  } line_state_e;
 
   function automatic logic [TableIdWidth-1:0] first_table(input logic [WRITE_TABLE_SIZE-1:0] vec);
     logic [TableIdWidth-1:0] index;
@@ -85,7 +85,7 @@ module lhn_mem_rd
   logic           [     NUM_ENTRIES-1:0]                      read_sent_q;
   logic           [     NUM_ENTRIES-1:0]                      read_wait_q;
   logic           [     NUM_ENTRIES-1:0]                      read_beat_q;
-  logic           [     NUM_ENTRIES-1:0]                      read_err_q;
+  logic           [     NUM_ENTRIES-1:0][                1:0] read_resp_q;
   logic           [     NUM_ENTRIES-1:0][   TableIdWidth-1:0] read_dep_q;
   logic           [     NUM_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] read_line_q;
   lhn_data_dest_e                                             read_dest_q       [NUM_ENTRIES];
@@ -173,12 +173,15 @@ module lhn_mem_rd
   logic                         r_known;
   logic                         r_beat;
   logic                         r_err;
+  logic                         r_first_err;
   logic                         r_line_err;
+  logic       [            1:0] r_line_resp;
   logic                         r_to_buf;
   logic                         r_to_port;
   logic                         r_last_pop;
   logic                         r_event;
   logic                         port_room;
+  logic                         buf_room;
   logic                         evt_room;
   logic                         r_skid_ready;
 
@@ -198,54 +201,53 @@ module lhn_mem_rd
       .out_data (r_data)
   );
 
-  assign r_head     = lhn_axi_r_t'(r_data);
-  assign r_entry    = r_head.id[ENTRY_WIDTH-1:0];
-  assign r_known    = read_valid_q[r_entry] && read_sent_q[r_entry];
-  assign r_beat     = read_beat_q[r_entry];
-  assign r_err      = r_head.resp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR};
-  assign r_line_err = r_err || (r_beat && read_err_q[r_entry]);
-  assign r_to_buf   = r_valid && r_known && (read_dest_q[r_entry] == DEST_BUF);
-  assign r_to_port  = r_valid && r_known && (read_dest_q[r_entry] != DEST_BUF);
-  assign r_event    = r_beat && r_line_err;
+  // A line fails when either beat fails, and its event carries the first failed response
+  assign r_head      = lhn_axi_r_t'(r_data);
+  assign r_entry     = r_head.id[ENTRY_WIDTH-1:0];
+  assign r_known     = read_valid_q[r_entry] && read_sent_q[r_entry];
+  assign r_beat      = read_beat_q[r_entry];
+  assign r_err       = r_head.resp inside {AXI_RESP_SLVERR, AXI_RESP_DECERR};
+  assign r_first_err = r_beat && (read_resp_q[r_entry] inside {AXI_RESP_SLVERR, AXI_RESP_DECERR});
+  assign r_line_err  = r_err || r_first_err;
+  assign r_line_resp = r_first_err ? read_resp_q[r_entry] : r_head.resp;
+  assign r_to_buf    = r_valid && r_known && (read_dest_q[r_entry] == DEST_BUF);
+  assign r_to_port   = r_valid && r_known && (read_dest_q[r_entry] != DEST_BUF);
+  assign r_event     = r_beat && r_line_err;
 
-  // Beats for an unknown ID are dropped, and the checker flags them
+  // Beat 0 only waits in the hold RAM, and beat 1 needs the line output free.
+  // Beats for an unknown ID are dropped, and the checker flags them.
   always_comb begin
     if (!r_valid) begin
       r_pop = 1'b0;
-    end else if (!r_known) begin
-      r_pop = 1'b1;
-    end else if (r_to_buf) begin
-      r_pop = mem_trk_buf_wr_valid && trk_mem_buf_wr_ready;
-    end else if (!r_beat) begin
+    end else if (!r_known || !r_beat) begin
       r_pop = 1'b1;
     end else begin
-      r_pop = port_room && (!r_event || evt_room);
+      r_pop = (r_to_buf ? buf_room : port_room) && (!r_event || evt_room);
     end
   end
 
-  assign r_last_pop            = r_pop && r_known && r_beat;
-
-  // Only this path fills the event queue, so its room cannot be lost while a beat is offered
-  assign mem_trk_buf_wr_valid  = r_to_buf && (!r_event || evt_room);
-  assign mem_trk_buf_wr.entry  = r_entry;
-  assign mem_trk_buf_wr.beat   = r_beat;
-  assign mem_trk_buf_wr.mode   = BUF_FILL;
-  assign mem_trk_buf_wr.be     = '1;
-  assign mem_trk_buf_wr.poison = {WORDS_PER_BEAT{r_err}};
-  assign mem_trk_buf_wr.data   = r_head.data;
+  assign r_last_pop = r_pop && r_known && r_beat;
 
   // ---------------------------------------------------------------------------
-  // Requester beats
+  // Line output
   // ---------------------------------------------------------------------------
 
-  // Beat 0 waits in the hold RAM for beat 1, so both can carry the response of the whole line
+  // Beat 0 waits in the hold RAM for beat 1, so that both beats carry the outcome of the
+  // whole line, to the requester and into the line buffer alike
   logic                            hold_write;
   logic                            hold_read;
   logic           [DATA_WIDTH-1:0] hold_data;
-  port_state_e                     port_state_q;
-  logic           [DATA_WIDTH-1:0] port_beat1_q;
-  lhn_port_dest_t                  port_dest_q;
-  logic                            port_err_q;
+  line_state_e                     line_state_q;
+  logic                            line_to_buf_q;
+  logic                            line_err_q;
+  logic           [ENTRY_WIDTH-1:0] line_entry_q;
+  lhn_port_dest_t                  line_port_q;
+  logic           [DATA_WIDTH-1:0] line_beat1_q;
+  logic                            line_active;
+  logic                            line_emit;
+  logic                            line_last;
+  logic                            line_buf_done;
+  logic           [DATA_WIDTH-1:0] line_data;
   logic                            port_push;
   lhn_dat_t                        port_beat;
   logic                            out_ready;
@@ -254,8 +256,8 @@ module lhn_mem_rd
   logic                            out_empty;
   logic           [  DatWidth-1:0] out_data;
 
-  assign hold_write = r_pop && r_to_port && !r_beat;
-  assign hold_read  = r_pop && r_to_port && r_beat;
+  assign hold_write = r_pop && r_known && !r_beat;
+  assign hold_read  = r_last_pop;
 
   lhn_ram_1r1w #(
       .WIDTH(DATA_WIDTH),
@@ -271,41 +273,64 @@ module lhn_mem_rd
       .read_data    (hold_data)
   );
 
-  // Both beats go into the FIFO on the next two cycles, so room for them is taken up front
-  assign port_room = (port_state_q != PORT_BEAT0) &&
-                     ((32'(out_count) + 32'(port_state_q == PORT_BEAT1) + 32'd2) <= OutDepth);
+  // The requester FIFO never stalls a line, while the line buffer can
+  assign line_active   = line_state_q != LINE_IDLE;
+  assign line_emit     = line_active && (!line_to_buf_q || trk_mem_buf_wr_ready);
+  assign line_last     = (line_state_q == LINE_BEAT1) && line_emit;
+  assign line_buf_done = line_last && line_to_buf_q;
+  assign line_data     = (line_state_q == LINE_BEAT1) ? line_beat1_q : hold_data;
+
+  // A requester line is not taken while a buffer line ends, so the two read-done sources
+  // never meet. Both requester beats are pushed on the next two cycles, so their room is
+  // taken up front.
+  assign buf_room  = !line_active || line_last;
+  assign port_room = (!line_active || ((line_state_q == LINE_BEAT1) && !line_to_buf_q)) &&
+                     ((32'(out_count) + 32'((line_state_q == LINE_BEAT1) && !line_to_buf_q) + 32'd2)
+                      <= OutDepth);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_state_q <= PORT_IDLE;
-    end else begin
-      case (port_state_q)
-        PORT_BEAT0: port_state_q <= PORT_BEAT1;
-        default:    port_state_q <= hold_read ? PORT_BEAT0 : PORT_IDLE;
-      endcase
+      line_state_q  <= LINE_IDLE;
+      line_to_buf_q <= 1'b0;
+      line_err_q    <= 1'b0;
+    end else if (hold_read) begin
+      line_state_q  <= LINE_BEAT0;
+      line_to_buf_q <= r_to_buf;
+      line_err_q    <= r_line_err;
+    end else if (line_emit) begin
+      line_state_q <= (line_state_q == LINE_BEAT0) ? LINE_BEAT1 : LINE_IDLE;
     end
   end
 
   always_ff @(posedge clk) begin
     if (hold_read) begin
-      port_beat1_q <= r_head.data;
-      port_dest_q  <= read_port_q[r_entry];
-      port_err_q   <= r_line_err;
+      line_entry_q <= r_entry;
+      line_port_q  <= read_port_q[r_entry];
+      line_beat1_q <= r_head.data;
     end
   end
 
+  // A failed read poisons every word of the line in the buffer
+  assign mem_trk_buf_wr_valid  = line_active && line_to_buf_q;
+  assign mem_trk_buf_wr.entry  = line_entry_q;
+  assign mem_trk_buf_wr.beat   = line_state_q == LINE_BEAT1;
+  assign mem_trk_buf_wr.mode   = BUF_FILL;
+  assign mem_trk_buf_wr.be     = '1;
+  assign mem_trk_buf_wr.poison = {WORDS_PER_BEAT{line_err_q}};
+  assign mem_trk_buf_wr.data   = line_data;
+
   // A failed read grants I, with poison and the response error on both beats
-  assign port_push          = port_state_q != PORT_IDLE;
+  assign port_push          = line_active && !line_to_buf_q;
   assign port_beat.opcode   = DAT_READ;
-  assign port_beat.htid     = port_dest_q.htid;
-  assign port_beat.tgt_port = port_dest_q.tgt_port;
-  assign port_beat.txn_id   = port_dest_q.txn_id;
-  assign port_beat.state    = port_err_q ? CS_I : port_dest_q.state;
-  assign port_beat.beat     = port_state_q == PORT_BEAT1;
-  assign port_beat.poison   = port_err_q;
-  assign port_beat.resp_err = port_err_q;
+  assign port_beat.htid     = line_port_q.htid;
+  assign port_beat.tgt_port = line_port_q.tgt_port;
+  assign port_beat.txn_id   = line_port_q.txn_id;
+  assign port_beat.state    = line_err_q ? CS_I : line_port_q.state;
+  assign port_beat.beat     = line_state_q == LINE_BEAT1;
+  assign port_beat.poison   = line_err_q;
+  assign port_beat.resp_err = line_err_q;
   assign port_beat.be       = '1;
-  assign port_beat.data     = (port_state_q == PORT_BEAT1) ? port_beat1_q : hold_data;
+  assign port_beat.data     = line_data;
 
   lhn_fifo #(
       .WIDTH(DatWidth),
@@ -330,20 +355,27 @@ module lhn_mem_rd
   // Read done
   // ---------------------------------------------------------------------------
 
+  // A requester read is done when beat 1 is taken, a buffer read once beat 1 is written
   logic                   rd_done_q;
   logic [ENTRY_WIDTH-1:0] rd_done_entry_q;
   logic                   rd_done_err_q;
+  logic                   rd_done_port;
+
+  assign rd_done_port = r_last_pop && r_to_port;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_done_q <= 1'b0;
     end else begin
-      rd_done_q <= r_last_pop;
+      rd_done_q <= rd_done_port || line_buf_done;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (r_last_pop) begin
+    if (line_buf_done) begin
+      rd_done_entry_q <= line_entry_q;
+      rd_done_err_q   <= line_err_q;
+    end else if (rd_done_port) begin
       rd_done_entry_q <= r_entry;
       rd_done_err_q   <= r_line_err;
     end
@@ -363,7 +395,7 @@ module lhn_mem_rd
       read_sent_q  <= '0;
       read_wait_q  <= '0;
       read_beat_q  <= '0;
-      read_err_q   <= '0;
+      read_resp_q  <= '0;
       read_dep_q   <= '0;
     end else begin
       for (int entry = 0; entry < NUM_ENTRIES; entry++) begin
@@ -373,7 +405,7 @@ module lhn_mem_rd
           read_wait_q[entry]  <= hazard_wait;
           read_dep_q[entry]   <= hazard_dep;
           read_beat_q[entry]  <= 1'b0;
-          read_err_q[entry]   <= 1'b0;
+          read_resp_q[entry]  <= AXI_RESP_OKAY;
         end else begin
           if (ar_load && (ar_pick == ENTRY_WIDTH'(entry))) begin
             read_sent_q[entry] <= 1'b1;
@@ -383,7 +415,7 @@ module lhn_mem_rd
           end
           if (r_pop && r_known && (r_entry == ENTRY_WIDTH'(entry))) begin
             read_beat_q[entry] <= 1'b1;
-            read_err_q[entry]  <= r_err;
+            read_resp_q[entry] <= r_head.resp;
             if (r_beat) begin
               read_valid_q[entry] <= 1'b0;
             end
@@ -420,7 +452,7 @@ module lhn_mem_rd
     evt_in           = '0;
     evt_in.valid     = 1'b1;
     evt_in.err_class = ERR_MEM_READ;
-    evt_in.syndrome  = 8'(r_head.resp);
+    evt_in.syndrome  = 8'(r_line_resp);
     evt_in.addr      = {read_line_q[r_entry], LINE_OFFSET_WIDTH'(0)};
     evt_in.slice     = strap_slice_id;
     evt_in.port      = trk_mem_evt_fill.port;

@@ -196,6 +196,7 @@ module tb_mem_if;
 
   event_t          event_expect   [$];
   int              read_err_entry [logic [LINE_ADDR_WIDTH-1:0]][$];
+  logic [1:0]      read_err_resp  [logic [LINE_ADDR_WIDTH-1:0]][$];
 
   longint unsigned cycle;
   longint unsigned last_progress;
@@ -282,6 +283,7 @@ module tb_mem_if;
           if (which != 0) entry.resp[1] = chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
           event_expect.push_back({ERR_MEM_READ, line_addr[line]});
           read_err_entry[line_addr[line]].push_back(int'(ar.id));
+          read_err_resp[line_addr[line]].push_back(resp_bad(entry.resp[0]) ? entry.resp[0] : entry.resp[1]);
         end
         if (int'(ar.id) < Entries) entry_resp[int'(ar.id)] = entry.resp;
         entry.due = cycle + 64'(lat_min) + 64'(below(lat_max - lat_min + 1));
@@ -526,8 +528,10 @@ module tb_mem_if;
     if (mem_trk_buf_wr_valid && trk_mem_buf_wr_ready) begin
       int entry;
       bit beat_err;
+      bit line_err;
       entry    = int'(mem_trk_buf_wr.entry);
       beat_err = resp_bad(entry_resp[entry][mem_trk_buf_wr.beat]);
+      line_err = resp_bad(entry_resp[entry][0]) || resp_bad(entry_resp[entry][1]);
       if (!entry_busy[entry] || !entry_read[entry] || (entry_dest[entry] != DEST_BUF) ||
           entry_done[entry]) begin
         fail($sformatf("buffer beat for idle entry %0d", entry));
@@ -536,7 +540,8 @@ module tb_mem_if;
             (mem_trk_buf_wr.be != '1)) begin
           fail($sformatf("entry %0d buffer beat header wrong", entry));
         end
-        if (mem_trk_buf_wr.poison != {WORDS_PER_BEAT{beat_err}}) begin
+        // A failed beat poisons the whole line
+        if (mem_trk_buf_wr.poison != {WORDS_PER_BEAT{line_err}}) begin
           fail($sformatf(
                "entry %0d buffer beat %0d poison %b",
                entry,
@@ -623,15 +628,18 @@ module tb_mem_if;
             lhn_ras_event_t fields;
             fields = entry_fields(read_err_entry[event_expect[found].line][index]);
             if ((match < 0) && (mem_cfg_event.port == fields.port)
-                && (mem_cfg_event.opcode == fields.opcode)) begin
+                && (mem_cfg_event.opcode == fields.opcode)
+                && (mem_cfg_event.syndrome == 8'(read_err_resp[event_expect[found].line][index]))) begin
               match = index;
             end
           end
           if (match < 0) begin
-            fail($sformatf("read error of line %h names port %0d opcode %0d, no failed read's entry",
-                           event_expect[found].line, mem_cfg_event.port, mem_cfg_event.opcode));
+            fail($sformatf("read error of line %h names port %0d opcode %0d syndrome %0d, no failed read's entry",
+                           event_expect[found].line, mem_cfg_event.port, mem_cfg_event.opcode,
+                           mem_cfg_event.syndrome));
           end else begin
             read_err_entry[event_expect[found].line].delete(match);
+            read_err_resp[event_expect[found].line].delete(match);
           end
         end
         event_expect.delete(found);
