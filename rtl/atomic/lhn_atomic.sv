@@ -292,12 +292,13 @@ module lhn_atomic
   // Results
   // ---------------------------------------------------------------------------
 
-  // The merge into the beat follows the result register, off the arithmetic path
+  // The merge into the beat follows the result register, off the arithmetic path.
+  // A poisoned word is written even by a CAS that does not match, so that it keeps its poison.
   assign atomic_trk_rsp_valid      = valid_p3;
   assign atomic_trk_rsp_entry      = result_p3.entry;
   assign atomic_trk_rsp_old_data   = {{(DATA_WIDTH - WORD_WIDTH) {1'b0}}, result_p3.old_value};
   assign atomic_trk_rsp_old_poison = result_p3.old_poison;
-  assign atomic_trk_rsp_new_be     = result_p3.store ? result_p3.bytes : '0;
+  assign atomic_trk_rsp_new_be     = (result_p3.store || result_p3.old_poison) ? result_p3.bytes : '0;
 
   always_comb begin
     for (int byte_index = 0; byte_index < BE_WIDTH; byte_index++) begin

@@ -229,10 +229,11 @@ module lhn_atomic_chk
   a_mask_whole :
   assert property (atomic_trk_rsp_valid |->
                    (atomic_trk_rsp_new_be == head.bytes) ||
-                   (head.cas && (atomic_trk_rsp_new_be == '0)))
+                   (head.cas && !atomic_trk_rsp_old_poison && (atomic_trk_rsp_new_be == '0)))
   else
     $error(
-        "lhn_atomic byte mask %h is neither the operand nor a failed CAS", atomic_trk_rsp_new_be
+        "lhn_atomic byte mask %h is neither the operand nor a failed CAS on a clean word",
+        atomic_trk_rsp_new_be
     );
 
   a_poison_within_mask :

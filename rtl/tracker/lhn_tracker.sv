@@ -208,6 +208,7 @@ module lhn_tracker
   logic                                                     read_operand;
   lhn_buf_beat_t                                            read_data;
   logic              [  OPERAND_WIDTH-1:0]                  read_operand_data;
+  logic                                                     read_operand_poison;
   logic                                                     write_busy;
   logic              [    ENTRY_WIDTH-1:0]                  write_busy_entry;
 
@@ -463,6 +464,7 @@ module lhn_tracker
       .read_operand             (read_operand),
       .read_data                (read_data),
       .read_operand_data        (read_operand_data),
+      .read_operand_poison      (read_operand_poison),
       .write_busy               (write_busy),
       .write_busy_entry         (write_busy_entry)
   );
@@ -484,6 +486,7 @@ module lhn_tracker
       .read_operand          (read_operand),
       .read_data             (read_data),
       .read_operand_data     (read_operand_data),
+      .read_operand_poison   (read_operand_poison),
       .write_busy            (write_busy),
       .write_busy_entry      (write_busy_entry),
       .trk_da_wr_valid       (trk_da_wr_valid),

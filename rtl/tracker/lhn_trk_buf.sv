@@ -57,13 +57,14 @@ module lhn_trk_buf
     input  logic                              read_operand,
     output lhn_buf_beat_t                     read_data,
     output logic          [OPERAND_WIDTH-1:0] read_operand_data,
+    output logic                              read_operand_poison,
 
     // Entry being written this cycle
     output logic                   write_busy,
     output logic [ENTRY_WIDTH-1:0] write_busy_entry
 );
 
-  localparam int unsigned OperandWordWidth = OPERAND_WIDTH + OPERAND_BE;
+  localparam int unsigned OperandWordWidth = 1 + OPERAND_WIDTH + OPERAND_BE;
 
   typedef struct packed {
     logic [BE_WIDTH-1:0]       valid;
@@ -91,6 +92,7 @@ module lhn_trk_buf
   logic                          atomic_take;
   write_t                        atomic_write;
   logic   [   OPERAND_WIDTH-1:0] operand_data;
+  logic                          operand_poison;
   logic                          dat_take;
   logic                          mem_take;
   logic                          prefer_mem_q;
@@ -183,7 +185,8 @@ module lhn_trk_buf
     dat_write.be      = dat_is_write ? fab_trk_dat.dat.be : '1;
     dat_write.data    = fab_trk_dat.dat.data;
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-      dat_write.poison[word] = fab_trk_dat.dat.poison && |dat_write.be[word*8+:8];
+      dat_write.poison[word] = fab_trk_dat.dat.poison &&
+                               (dat_write.operand || |dat_write.be[word*8+:8]);
     end
   end
 
@@ -382,7 +385,9 @@ module lhn_trk_buf
       .read_data    (read_line_data)
   );
 
+  // An operand's poison ignores its byte enables, and the old value keeps its own poison
   assign operand_data = w1_q.atomic ? OPERAND_WIDTH'(w1_q.old_value) : w1_q.data[OPERAND_WIDTH-1:0];
+  assign operand_poison = w1_q.atomic ? w1_q.old_poison : |w1_q.poison;
 
   lhn_ram_1r1w #(
       .WIDTH     (OperandWordWidth),
@@ -393,7 +398,7 @@ module lhn_trk_buf
       .write_enable (operand_write),
       .write_mask   (1'b1),
       .write_address(w1_q.entry),
-      .write_data   ({w1_q.be[OPERAND_BE-1:0], operand_data}),
+      .write_data   ({operand_poison, w1_q.be[OPERAND_BE-1:0], operand_data}),
       .read_enable  (read_valid && read_operand),
       .read_address (read_entry),
       .read_data    (operand_word)
@@ -424,7 +429,8 @@ module lhn_trk_buf
   end
 
   // The operand byte enables are stored for the atomics unit and not read back here
-  assign read_operand_data = operand_word[OPERAND_WIDTH-1:0];
-  assign unused_operand_be = operand_word[OperandWordWidth-1:OPERAND_WIDTH];
+  assign read_operand_data   = operand_word[OPERAND_WIDTH-1:0];
+  assign read_operand_poison = operand_word[OperandWordWidth-1];
+  assign unused_operand_be   = operand_word[OperandWordWidth-2:OPERAND_WIDTH];
 
 endmodule

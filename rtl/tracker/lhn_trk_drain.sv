@@ -27,6 +27,7 @@ module lhn_trk_drain
     output logic                              read_operand,
     input  lhn_buf_beat_t                     read_data,
     input  logic          [OPERAND_WIDTH-1:0] read_operand_data,
+    input  logic                              read_operand_poison,
     input  logic                              write_busy,
     input  logic          [  ENTRY_WIDTH-1:0] write_busy_entry,
 
@@ -334,10 +335,11 @@ module lhn_trk_drain
   assign trk_atomic_req_size   = r1_job_q.atomic_size;
   assign trk_atomic_req_offset = r1_job_q.offset[$clog2(BE_WIDTH)-1:0];
 
-  // A failed memory read poisons the word even when only the other beat failed
+  // A failed memory read or a poisoned operand poisons the target word
   always_comb begin
     trk_atomic_req_beat        = read_data;
-    trk_atomic_req_beat.poison = read_data.poison | {WORDS_PER_BEAT{r1_job_q.error}};
+    trk_atomic_req_beat.poison = read_data.poison |
+                                 {WORDS_PER_BEAT{r1_job_q.error || read_operand_poison}};
   end
   assign trk_atomic_req_operand = read_operand_data[2*WORD_WIDTH-1:0];
 

@@ -33,6 +33,7 @@ module tb_atomic;
     logic [DATA_WIDTH-1:0]     new_data;
     logic [BE_WIDTH-1:0]       new_be;
     logic [WORDS_PER_BEAT-1:0] new_poison;
+    bit                        cas_miss;
     longint                    accept_cycle;
     longint                    stalls_at_accept;
   } expect_t;
@@ -205,6 +206,7 @@ module tb_atomic;
     result.old_data   = '0;
     result.new_be     = '0;
     result.new_poison = '0;
+    result.cas_miss   = 1'b0;
     size_bytes        = (request.size == ATOMIC_SIZE_64) ? 8 : 4;
     word              = 2'(int'(request.offset) / 8);
     old_value         = '0;
@@ -225,7 +227,9 @@ module tb_atomic;
     result.old_data[63:0] = old_value;
     result.old_poison     = request.beat.poison[word];
     result.new_data       = request.beat.data;
-    if (store) begin
+    result.cas_miss       = (request.op == ATOMIC_CAS) && !store;
+    // A poisoned word is written back even when a CAS fails
+    if (store || request.beat.poison[word]) begin
       for (int index = 0; index < size_bytes; index++) begin
         result.new_data[(int'(request.offset)+index)*8+:8] = new_value[index*8+:8];
         result.new_be[int'(request.offset)+index]          = 1'b1;
@@ -353,6 +357,7 @@ module tb_atomic;
   int      checked;
   int      cas_failures;
   int      poisoned;
+  int      poisoned_cas_misses;
   longint  cycle;
   longint  stall_cycles;
   bit      held;
@@ -393,8 +398,9 @@ module tb_atomic;
     if (rsp_new_poison != expected.new_poison) begin
       fail($sformatf("%s: new poison %b, expected %b", what, rsp_new_poison, expected.new_poison));
     end
-    if (expected.request.op == ATOMIC_CAS && expected.new_be == '0) cas_failures++;
+    if (expected.cas_miss) cas_failures++;
     if (expected.old_poison) poisoned++;
+    if (expected.old_poison && expected.cas_miss) poisoned_cas_misses++;
     checked++;
   endtask
 
@@ -487,6 +493,7 @@ module tb_atomic;
     checked      = 0;
     cas_failures = 0;
     poisoned     = 0;
+    poisoned_cas_misses = 0;
     cycle        = 0;
     stall_cycles = 0;
     held         = 1'b0;
@@ -539,8 +546,9 @@ module tb_atomic;
       fail($sformatf("stream of %0d took %0d cycles", StreamRequests, stream_cycles));
     end
 
-    $display("atomic: %0d result checks, %0d failed CAS, %0d on poisoned words", checked,
-             cas_failures, poisoned);
+    $display("atomic: %0d result checks, %0d failed CAS, %0d on poisoned words, %0d failed CAS on them",
+             checked, cas_failures, poisoned, poisoned_cas_misses);
+    if (poisoned_cas_misses == 0) fail("no failed CAS on a poisoned word was run");
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
