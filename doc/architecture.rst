@@ -230,7 +230,7 @@ up.
 
 Each entry has a 64-byte line buffer with a byte-valid mask, a
 written-byte mask and one poison flag per 64-bit word, and an operand
-register of 128 data bits and 16 byte enables for atomics. The buffers sit
+register of 128 data bits, 16 byte enables and a poison flag for atomics. The buffers sit
 in RAM behind the RAM wrapper. Inbound write data, snoop data, memory data
 and data array reads always find their buffer, so RSP in and DAT in never
 wait on an allocation. The fill rule is given in the following table.
@@ -243,8 +243,8 @@ Write beat      Writes its enabled bytes and marks them written and valid.
 Fill beat       Writes only bytes neither written nor valid, and marks them
                 valid (owner data, SLC data or memory data).
 Atomic result   Writes the result bytes as a write beat (none for a failed
-                CAS), and puts the old value in the operand register in
-                place of the operand.
+                CAS on a clean word), and puts the old value in the
+                operand register in place of the operand.
 Memory error    Marks every word poisoned and sets the entry's memory-error
                 flag.
 ==============  =============================================================
@@ -398,8 +398,10 @@ The memory interface drives the slice's AXI4 master. It issues one read per
 missing line (INCR, two 32-byte beats) with the entry index as ARID, and
 steers the data to the requester's port or to the entry's line buffer. A
 line with SLVERR or DECERR on either beat is delivered with resp_err and
-poison on both beats and state I, so beat 0 of a direct read is held until
-beat 1's response is known.
+poison on both beats and state I, so beat 0 of every read is held until
+beat 1's response is known. A read into a line buffer writes both beats
+after that, poisoned when the line failed, and reports the read done once
+beat 1 is written.
 
 Writes leave from the 16-line write-back buffer, with AWIDs from a 32-entry
 write table that holds each address until its B response. A write whose
@@ -439,9 +441,10 @@ answered without data, reads the base from the SLC or memory. The base is
 therefore never read beside an owner that may hold newer data.
 
 The old-value beat carries the poison of the base word, and resp_err with
-poison when the base came from a failed memory read. A poisoned base word
-stays poisoned under the result, because the unit writes the result with
-the word's poison.
+poison when the base came from a failed memory read. A poisoned operand
+counts as a poisoned base word. A poisoned word stays poisoned under the
+result, because the unit writes the result with the word's poison, and
+writes it back even when a CAS does not match.
 
 ==================
 I/O coherence port

@@ -708,11 +708,12 @@ An ATOMIC address is the byte address of its operand and must be aligned to
 right-aligned in ``data[63:0]``, or ``data[31:0]`` for 32 bits, whatever the
 address. For CAS, ``data[63:0]`` (``data[31:0]``) holds the compare value
 and ``data[127:64]`` (``data[63:32]``) the swap value. The operand beat's be
-and poison are ignored. The old-value beat returns the old value
-right-aligned in ``data[63:0]`` (``data[31:0]``), with be set for bytes 0 to
-7 (0 to 3), all other data bits zero and state I. The line is written
-whether or not a CAS matches. Bytes are little endian, and a 64-bit word of
-the line occupies bytes 8w to 8w + 7.
+is ignored, and its poison applies to the whole operand (section 8.7). The
+old-value beat returns the old value right-aligned in ``data[63:0]``
+(``data[31:0]``), with be set for bytes 0 to 7 (0 to 3), all other data bits
+zero and state I. The line is written whether or not a CAS matches. Bytes
+are little endian, and a 64-bit word of the line occupies bytes 8w to
+8w + 7.
 
 Retry and credit grants
 -----------------------
@@ -1259,8 +1260,10 @@ invalidated because it may be stale.
 Failed transactions
 -------------------
 
-The outcomes of errors met by a transaction are given in the following
-table. Section 10 lists the logging.
+A memory read fails when either of its beats is answered SLVERR or DECERR.
+Every reader then treats the whole line as failed, so a failed beat poisons
+the words of both beats. The outcomes of errors met by a transaction are
+given in the following table. Section 10 lists the logging.
 
 .. list-table::
    :header-rows: 1
@@ -1280,8 +1283,8 @@ table. Section 10 lists the logging.
      - Each word not written whole is stored poisoned. The response is
        ERROR instead of COMP.
    * - ATOMIC whose base data comes from memory, memory read failed
-     - The old-value beat carries resp_err = 1 and poison = 1, and the
-       result is stored poisoned.
+     - The old-value beat carries resp_err = 1 and poison = 1, and every
+       word of the line is stored poisoned.
    * - FWD_SHARED, FWD_UNIQUE or ONCE answered without data
      - The request is answered with ERROR. The snooped holder's SF state
        follows its reported new state, and R is not added.
@@ -1295,6 +1298,10 @@ table. Section 10 lists the logging.
    * - Poisoned write beat
      - Each word with an enabled byte is stored poisoned. Later reads
        return it with poison = 1.
+   * - Poisoned operand beat of an ATOMIC
+     - The old-value beat carries poison = 1 and resp_err = 0. The word that
+       holds the operand's bytes is stored poisoned, even by a CAS that
+       does not match.
    * - SF entry uncorrectable
      - The way is invalidated and the request proceeds as in state I. The
        lines the way tracked are no longer coherent (fatal).
@@ -1974,7 +1981,7 @@ not named are zero.
        error.
    * - MEM_READ
      - ADDR, SLICE, PORT and OPCODE of the tracker entry, SYNDROME[1:0] =
-       RRESP.
+       RRESP of the first failed beat.
    * - MEM_WRITE
      - ADDR, SLICE, SYNDROME[1:0] = BRESP.
    * - POISON_WR
