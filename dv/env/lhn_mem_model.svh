@@ -26,6 +26,7 @@ class lhn_mem_rd;
   longint        due;
   lhn_line_t     data;
   lhn_axi_resp_e resp;
+  bit [1:0]      bad_beats;
   int            beat;
   bit            failed;
 endclass
@@ -46,9 +47,11 @@ class lhn_mem_model;
   lhn_mem_store      store;
   lhn_ref_home       ref_home;
 
-  // Error responses by line (count of reads to fail, negative for all) and by rate
+  // Error responses by line (count of reads to fail, negative for all, and the beats that
+  // fail) and by rate
   int                rd_err_left[lhn_laddr_t];
   lhn_axi_resp_e     rd_err_resp[lhn_laddr_t];
+  bit [1:0]          rd_err_beats[lhn_laddr_t];
   lhn_axi_resp_e     wr_err_resp[lhn_laddr_t];
   bit                hold_b;
   bit                interleave;
@@ -112,9 +115,10 @@ class lhn_mem_model;
            writes.size() == 0 && cur_b == null;
   endfunction
 
-  function void fail_reads(lhn_laddr_t line, int count, lhn_axi_resp_e resp);
-    rd_err_left[line] = count;
-    rd_err_resp[line] = resp;
+  function void fail_reads(lhn_laddr_t line, int count, lhn_axi_resp_e resp, bit [1:0] beats = 2'b11);
+    rd_err_left[line]  = count;
+    rd_err_resp[line]  = resp;
+    rd_err_beats[line] = beats;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -189,7 +193,7 @@ class lhn_mem_model;
     if (r_shown) begin
       vif.r.id   = AXI_ID_WIDTH'(cur_r.id);
       vif.r.data = cur_r.data[cur_r.beat*256+:256];
-      vif.r.resp = cur_r.resp;
+      vif.r.resp = cur_r.bad_beats[cur_r.beat] ? cur_r.resp : AXI_RESP_OKAY;
       vif.r.last = cur_r.beat == 1;
     end
 
@@ -239,14 +243,17 @@ class lhn_mem_model;
       rd.due  = lhn_clock::now + longint'(rng.range(int'(cfg.mem_read_lat_min), int'(cfg.mem_read_lat_max)));
       rd.data = store.read(line);
       rd.resp = AXI_RESP_OKAY;
+      rd.bad_beats = 2'b11;
       if (wr_line.exists(line) && wr_line[line] > 0) begin
         fail($sformatf("read of line %0s issued before the B response of its write", lhn_addr_str(line)));
       end
       if (rd_err_left.exists(line) && rd_err_left[line] != 0) begin
-        rd.resp = rd_err_resp[line];
+        rd.resp      = rd_err_resp[line];
+        rd.bad_beats = rd_err_beats[line];
         if (rd_err_left[line] > 0) rd_err_left[line]--;
       end else if (cfg.mem_err_pct > 0 && rng.chance(int'(cfg.mem_err_pct))) begin
         rd.resp = rng.chance(50) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+        rd.bad_beats = 2'(rng.range(1, 3));
       end
       reads.push_back(rd);
       if (reads.size() > MEM_READS_MAX) fail($sformatf("%0d reads outstanding, above %0d", reads.size(), MEM_READS_MAX));
@@ -256,7 +263,7 @@ class lhn_mem_model;
     // R
     if (r_shown && vif.r_ready === 1'b1) begin
       r_shown = 1'b0;
-      if (cur_r.resp != AXI_RESP_OKAY) cur_r.failed = 1'b1;
+      if (cur_r.resp != AXI_RESP_OKAY && cur_r.bad_beats[cur_r.beat]) cur_r.failed = 1'b1;
       cur_r.beat++;
       if (cur_r.beat == BEATS_PER_LINE) begin
         foreach (reads[i]) begin

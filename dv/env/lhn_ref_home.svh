@@ -658,8 +658,9 @@ class lhn_ref_home;
         t = wait_wdata[port][htid];
         if (t.op == OP_ATOMIC) begin
           if (beat != 0) fail($sformatf("%0s: operand on beat 1", t.str()));
-          t.operand = dat.data[127:0];
-          t.wbeats  = 1;
+          t.operand    = dat.data[127:0];
+          t.wpoison[0] = dat.poison;
+          t.wbeats     = 1;
           wait_wdata[port].delete(htid);
         end else begin
           if (beat != t.wbeats) fail($sformatf("%0s: write beat %0d out of order", t.str(), beat));
@@ -1788,6 +1789,12 @@ class lhn_ref_home;
         if ((bases[i].poison & words) != 0 || mem_err) t.exp_old_poison = 1'b1;
         if (((bases[i].poison | bases[i].unknown) & words) == 0) t.exp_olds.push_back(old);
         else t.exp_old_any = 1'b1;
+
+        // A poisoned operand returns the old value poisoned and poisons the word it writes
+        if (t.wpoison[0]) begin
+          t.exp_old_poison = 1'b1;
+          result.poison |= words;
+        end
         add_unique(results, result);
       end
       if (t.final_seen) check_atomic_final(t);
@@ -1836,7 +1843,8 @@ class lhn_ref_home;
     if (t.old_be != ((bytes == 4) ? 32'h0000_000F : 32'h0000_00FF) || (t.old_data & ~{192'h0, mask}) != 0) begin
       fail($sformatf("%0s: old-value beat has be %08h and bits beyond the value", t.str(), t.old_be));
     end
-    if (t.exp_old_err || t.exp_old_poison || t.exp_old_any) return;
+    // The old value is still checked when only the operand was poisoned
+    if (t.exp_old_err || t.exp_old_any) return;
     found = 1'b0;
     foreach (t.exp_olds[i]) if (t.exp_olds[i] == seen) found = 1'b1;
     if (!found) begin

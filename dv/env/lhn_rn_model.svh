@@ -710,7 +710,7 @@ class lhn_rn_model;
           send_beats(o, o.wdata, o.wbe, o.wpoison, BEATS_PER_LINE);
           o.phase = OPH_FINAL;
         end else if (o.op == OP_ATOMIC) begin
-          send_beats(o, {384'h0, o.operand}, '1, 2'b00, 1);
+          send_beats(o, {384'h0, o.operand}, '1, o.wpoison, 1);
           o.phase = OPH_FINAL;
         end else begin
           fail($sformatf("WR_GO for %0s", o.str()));

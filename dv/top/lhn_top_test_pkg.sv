@@ -375,6 +375,11 @@ package lhn_top_test_pkg;
         "bw_slc_hit":             bw_slc_hit();
         "fair_one_line":          fair(1'b0, 1'b0);
         "fair_one_line_atomic":   fair(1'b1, 1'b0);
+        "err_mem_read_beat0_atomic":  err_mem_read_atomic(2'b01);
+        "err_mem_read_beat1_atomic":  err_mem_read_atomic(2'b10);
+        "err_mem_read_one_beat_read": err_mem_read_one_beat_read();
+        "err_mem_read_one_beat_write": err_mem_read_one_beat_write();
+        "err_atomic_poisoned_operand": err_atomic_poisoned_operand();
         default: begin
           fail($sformatf("no test named %0s", test));
           $fatal(1, "unknown test");
@@ -2464,6 +2469,155 @@ package lhn_top_test_pkg;
       if (background) env.random_traffic(1'b0);
       target(atomic ? "fair_one_line_atomic" : "fair_one_line", real'(inversions), 0.0, 1'b0);
       target(atomic ? "fair_one_line_atomic_retries" : "fair_one_line_retries", real'(most_retries), 1.0, 1'b0);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Memory reads failed on one beat, and poisoned atomic operands
+    // -------------------------------------------------------------------------
+
+    // A failed read is logged with the response of its failed beat
+    task expect_mem_read_error(lhn_laddr_t line, int port, lhn_opcode_e op, lhn_axi_resp_e resp);
+      lhn_capture_t exp;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      cls = int'(ERR_MEM_READ);
+      exp = capture_of(longint'(lhn_addr_of(line)), slice_of_l(line), 0, 1'b0, port, int'(op), int'(resp));
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+    endtask
+
+    function bit [1:0] beat_of_offset(int offset);
+      return (offset < LINE_BYTES / BEATS_PER_LINE) ? 2'b01 : 2'b10;
+    endfunction
+
+    // Atomics on lines whose memory read fails on the given beat only, with
+    // the target word in the failed beat and in the other one
+    task err_mem_read_atomic(bit [1:0] beats);
+      lhn_rn_op         o;
+      lhn_laddr_t       line;
+      int               offsets[4] = '{8, 44, 40, 4};
+      lhn_atomic_op_e   aops[4]    = '{ATOMIC_ADD, ATOMIC_CAS, ATOMIC_SWAP, ATOMIC_UMAX};
+      lhn_atomic_size_e sizes[4]   = '{ATOMIC_SIZE_64, ATOMIC_SIZE_32, ATOMIC_SIZE_64, ATOMIC_SIZE_32};
+      lhn_axi_resp_e    resps[2]   = '{AXI_RESP_SLVERR, AXI_RESP_DECERR};
+      expect_no_error(int'(ERR_MEM_READ));
+      write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << int'(ERR_MEM_READ)));
+      foreach (offsets[k]) begin
+        line = fresh_line();
+        env.mem[slice_of_l(line)].fail_reads(line, 1, resps[k % 2], beats);
+        o = env.rn[4].issue_atomic(line, offsets[k], aops[k], sizes[k],
+                                   atomic_operand(line, offsets[k], aops[k], sizes[k], 1'b0));
+        env.wait_op(o);
+        check(o.old_err && o.old_poison,
+              $sformatf("atomic at offset %0d on a read failed on beats %02b returned resp_err %0b poison %0b",
+                        offsets[k], beats, o.old_err, o.old_poison));
+        expect_mem_read_error(line, 4, OP_ATOMIC, resps[k % 2]);
+
+        // Every word of the stored line is poisoned, whichever beat failed
+        run_op(5, OP_RD_SHARED, line, o);
+        check(o.rerr == 2'b00 && o.rpoison == 2'b11,
+              $sformatf("line of an atomic on a read failed on beats %02b read back with resp_err %02b poison %02b, expected poison on both beats",
+                        beats, o.rerr, o.rpoison));
+        release_line(line);
+      end
+    endtask
+
+    // Atomics whose operand beat is poisoned, over a clean line in several
+    // SF and SLC states, then a clean atomic on the poisoned word
+    task err_atomic_poisoned_operand();
+      lhn_rn_op         o;
+      lhn_laddr_t       line;
+      string            states[5]  = '{"I", "SLC_DIRTY", "S", "UM", "O"};
+      string            rows[5]    = '{"A1", "A1", "A2", "A4", "A3"};
+      int               offsets[5] = '{0, 40, 16, 60, 24};
+      lhn_atomic_op_e   aops[5]    = '{ATOMIC_ADD, ATOMIC_CAS, ATOMIC_SWAP, ATOMIC_XOR, ATOMIC_CAS};
+      lhn_atomic_size_e sizes[5]   = '{ATOMIC_SIZE_64, ATOMIC_SIZE_64, ATOMIC_SIZE_32, ATOMIC_SIZE_32, ATOMIC_SIZE_32};
+      bit               match[5]   = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
+      foreach (states[k]) begin
+        int prior;
+        line = fresh_line();
+        setup(line, states[k]);
+        prior = hits(rows[k]);
+        o = env.rn[4].issue_atomic(line, offsets[k], aops[k], sizes[k],
+                                   atomic_operand(line, offsets[k], aops[k], sizes[k], match[k]));
+        o.wpoison = 2'b01;
+        env.wait_op(o);
+        expect_row(rows[k], prior);
+        check(!o.old_err && o.old_poison,
+              $sformatf("atomic with a poisoned operand in state %0s returned resp_err %0b poison %0b, expected 0 1",
+                        states[k], o.old_err, o.old_poison));
+
+        // Only the beat that holds the target word reads back poisoned
+        run_op(5, OP_RD_SHARED, line, o);
+        check(o.rerr == 2'b00 && o.rpoison == beat_of_offset(offsets[k]),
+              $sformatf("line of an atomic with a poisoned operand at offset %0d read back with resp_err %02b poison %02b",
+                        offsets[k], o.rerr, o.rpoison));
+
+        // The poisoned word stays poisoned under a clean atomic
+        o = env.rn[6].issue_atomic(line, offsets[k], ATOMIC_ADD, sizes[k], 128'h1);
+        env.wait_op(o);
+        check(!o.old_err && o.old_poison,
+              $sformatf("atomic on a poisoned word returned resp_err %0b poison %0b, expected 0 1", o.old_err,
+                        o.old_poison));
+        run_op(7, OP_RD_SHARED, line, o);
+        check(o.rpoison == beat_of_offset(offsets[k]),
+              $sformatf("poisoned word read back with poison %02b after a clean atomic", o.rpoison));
+        release_line(line);
+      end
+    endtask
+
+    // Reads of lines whose memory read fails on one beat only, straight to
+    // the requester and through the line buffer
+    task err_mem_read_one_beat_read();
+      lhn_rn_op   o;
+      lhn_laddr_t line;
+      bit [1:0]   beats[2] = '{2'b01, 2'b10};
+      foreach (beats[k]) begin
+        line = fresh_line();
+        env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_DECERR, beats[k]);
+        run_op(4, OP_RD_SHARED, line, o);
+        check(o.rerr == 2'b11 && o.rpoison == 2'b11 && o.rstate == CS_I,
+              $sformatf("RD_SHARED on a read failed on beats %02b answered resp_err %02b poison %02b state %0s",
+                        beats[k], o.rerr, o.rpoison, o.rstate.name()));
+        expect_mem_read_error(line, 4, OP_RD_SHARED, AXI_RESP_DECERR);
+        run_op(4, OP_RD_SHARED, line, o);
+        check(o.rerr == 2'b00 && o.rpoison == 2'b00, "the read after the failed one failed too");
+        release_line(line);
+
+        // Row R6 invalidates the sharers first, so its data waits in the line buffer
+        line = fresh_line();
+        setup(line, "S");
+        env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_SLVERR, beats[k]);
+        run_op(4, OP_RD_UNIQUE, line, o);
+        check(o.rerr == 2'b11 && o.rpoison == 2'b11 && o.rstate == CS_I,
+              $sformatf("RD_UNIQUE over sharers on a read failed on beats %02b answered resp_err %02b poison %02b state %0s",
+                        beats[k], o.rerr, o.rpoison, o.rstate.name()));
+        expect_mem_read_error(line, 4, OP_RD_UNIQUE, AXI_RESP_SLVERR);
+        release_line(line);
+      end
+    endtask
+
+    // Partial writes over a base read failed on one beat only. Beat 1 is
+    // written whole, so only beat 0 reads back poisoned.
+    task err_mem_read_one_beat_write();
+      lhn_rn_op   o;
+      lhn_laddr_t line;
+      bit [1:0]   beats[2] = '{2'b01, 2'b10};
+      foreach (beats[k]) begin
+        line = fresh_line();
+        env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_SLVERR, beats[k]);
+        o = env.rn[4].issue_write(line, 1'b0, rng.line(), 64'hFFFF_FFFF_0000_00FF);
+        o.expect_error = 1'b1;
+        env.wait_op(o);
+        check(o.got_error, $sformatf("partial write on a read failed on beats %02b was not answered RSPO_ERROR",
+                                     beats[k]));
+        expect_mem_read_error(line, 4, OP_WR_UNIQUE_PTL, AXI_RESP_SLVERR);
+        run_op(5, OP_RD_SHARED, line, o);
+        check(o.rerr == 2'b00 && o.rpoison == 2'b01,
+              $sformatf("partial write on a read failed on beats %02b read back with resp_err %02b poison %02b, expected poison on beat 0",
+                        beats[k], o.rerr, o.rpoison));
+        release_line(line);
+      end
     endtask
 
   endclass
