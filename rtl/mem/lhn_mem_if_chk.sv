@@ -49,7 +49,9 @@ module lhn_mem_if_chk
     input logic            [LINE_ADDR_WIDTH-1:0] alloc_line,
     input logic                                  table_any,
     input logic                                  port_push,
-    input logic                                  out_full
+    input logic                                  out_full,
+    input logic                                  rd_done_port,
+    input logic                                  line_buf_done
 );
 
   localparam int unsigned SeqWidth = 16;
@@ -357,6 +359,10 @@ module lhn_mem_if_chk
   assert property (port_push |-> !out_full)
   else $error("lhn_mem_if requester beat found the output FIFO full");
 
+  a_done_sources :
+  assert property (!(rd_done_port && line_buf_done))
+  else $error("lhn_mem_if requester and buffer reads done in one cycle");
+
   a_maint_idle :
   assert property (mem_maint_idle |-> write_live_q == '0)
   else $error("lhn_mem_if reports idle with writes pending");
@@ -405,5 +411,7 @@ bind lhn_mem_if lhn_mem_if_chk u_lhn_mem_if_chk (
     .alloc_line              (u_wr.alloc_line),
     .table_any               (u_wr.table_any),
     .port_push               (u_rd.port_push),
-    .out_full                (u_rd.out_full)
+    .out_full                (u_rd.out_full),
+    .rd_done_port            (u_rd.rd_done_port),
+    .line_buf_done           (u_rd.line_buf_done)
 );
