@@ -376,6 +376,19 @@ the counter. The tests are given in the following table.
    * - err_mem_read
      - SLVERR and DECERR on reads of requesters and of the I/O port
      - planned
+   * - err_mem_read_beat0_atomic, err_mem_read_beat1_atomic
+     - Atomics on lines whose memory read fails on beat 0 only or beat 1
+       only, with the target word in either beat. Both beats read back
+       poisoned, and the capture holds the failed beat's response.
+     - planned
+   * - err_mem_read_one_beat_read, err_mem_read_one_beat_write
+     - RD_SHARED, RD_UNIQUE over sharers and a partial write on lines whose
+       memory read fails on one beat only
+     - planned
+   * - err_atomic_poisoned_operand
+     - Atomics with a poisoned operand beat in rows A1 to A4, then a clean
+       atomic on the poisoned word
+     - planned
    * - err_mem_write
      - SLVERR and DECERR on victim writes of dirty SLC lines
      - planned
