@@ -39,6 +39,7 @@ module lhn_tracker_chk
     input logic           [NUM_ENTRIES-1:0] reserve_en,
     input logic           [NUM_ENTRIES-1:0] link_en,
     input logic           [NUM_ENTRIES-1:0] pass_en,
+    input logic           [NUM_CLASSES-1:0] link_pop,
     input logic                             trk_pipe_pass_valid,
     // A pass is checked by its line only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -260,6 +261,11 @@ module lhn_tracker_chk
   assert property ($onehot0(pass_en))
   else $error("more than one pass issued in a cycle");
 
+  // The retried-line count of the grant stage moves by one per cycle
+  a_one_link_pop :
+  assert property ($onehot0(link_pop))
+  else $error("reservations of both classes linked in one cycle");
+
   a_result_in_pass :
   assert property (pipe_trk_result_valid |->
                    (entry_view[pipe_trk_result_entry].phase == PHASE_PASS))
@@ -322,6 +328,7 @@ bind lhn_tracker lhn_tracker_chk u_lhn_tracker_chk (
     .reserve_en           (reserve_en),
     .link_en              (link_en),
     .pass_en              (pass_en),
+    .link_pop             (link_pop),
     .trk_pipe_pass_valid  (trk_pipe_pass_valid),
     .trk_pipe_pass        (trk_pipe_pass),
     .pipe_trk_busy        (pipe_trk_busy)
