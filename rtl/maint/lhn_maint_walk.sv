@@ -29,6 +29,7 @@ module lhn_maint_walk
     output logic                                maint_trk_stall,
     output logic [               NUM_BANKS-1:0] maint_trk_bank_block,
     input  logic                                trk_maint_window,
+    output logic                                maint_trk_pass_armed,
 
     // CLEAN and CLEAN_INV entries
     output logic                       maint_trk_req_valid,
@@ -251,6 +252,7 @@ module lhn_maint_walk
   end
 
   assign issue = in_pass && !trk_pipe_pass_valid && !slot_hazard;
+  assign maint_trk_pass_armed = in_pass;
 
   always_comb begin
     maint_pipe_pass           = '0;

@@ -153,6 +153,7 @@ module lhn_slice
   logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] maint_trk_hold_group;
   logic                       maint_trk_stall;
   logic [NUM_BANKS-1:0]       maint_trk_bank_block;
+  logic                       maint_trk_pass_armed;
   logic                       trk_maint_window;
 
   logic                       trk_dout_valid;
@@ -249,6 +250,9 @@ module lhn_slice
     .maint_trk_stall       (maint_trk_stall),
     .maint_trk_bank_block  (maint_trk_bank_block),
     .trk_maint_window      (trk_maint_window),
+    .maint_trk_pass_armed  (maint_trk_pass_armed),
+    .maint_trk_pass_valid  (maint_pipe_pass_valid),
+    .maint_trk_pass_set    (slc_set_of(maint_pipe_pass.line_addr)),
     .pipe_trk_lock_valid   (pipe_trk_lock_valid),
     .pipe_trk_lock_set     (pipe_trk_lock_set),
     .trk_pipe_lock         (trk_pipe_lock),
@@ -326,6 +330,7 @@ module lhn_slice
     .maint_trk_stall       (maint_trk_stall),
     .maint_trk_bank_block  (maint_trk_bank_block),
     .trk_maint_window      (trk_maint_window),
+    .maint_trk_pass_armed  (maint_trk_pass_armed),
     .maint_trk_req_valid   (maint_trk_req_valid),
     .maint_trk_req_line    (maint_trk_req_line),
     .maint_trk_req_inv     (maint_trk_req_inv),

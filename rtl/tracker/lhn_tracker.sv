@@ -68,12 +68,15 @@ module lhn_tracker
     input  logic                                maint_trk_stall,
     input  logic [               NUM_BANKS-1:0] maint_trk_bank_block,
     output logic                                trk_maint_window,
+    input  logic                                maint_trk_pass_armed,
+    input  logic                                maint_trk_pass_valid,
+    input  logic [           SLC_SET_WIDTH-1:0] maint_trk_pass_set,
 
     // Snoop completion
-    input logic                              snp_trk_done_valid,
-    input logic            [ENTRY_WIDTH-1:0] snp_trk_done_entry,
-    input lhn_snp_result_t                   snp_trk_done_result,
-    input logic          [PORT_ID_WIDTH-1:0] snp_trk_done_port,
+    input logic                                snp_trk_done_valid,
+    input logic            [  ENTRY_WIDTH-1:0] snp_trk_done_entry,
+    input lhn_snp_result_t                     snp_trk_done_result,
+    input logic            [PORT_ID_WIDTH-1:0] snp_trk_done_port,
 
     // Data array writes and fills
     output logic                          trk_da_wr_valid,
@@ -403,6 +406,9 @@ module lhn_tracker
       .new_valid          (new_valid),
       .new_entry          (new_entry),
       .new_req            (new_req),
+      .walk_pass_armed    (maint_trk_pass_armed),
+      .walk_pass_valid    (maint_trk_pass_valid),
+      .walk_pass_set      (maint_trk_pass_set),
       .pass_en            (pass_en),
       .trk_pipe_pass_valid(trk_pipe_pass_valid),
       .trk_pipe_pass      (trk_pipe_pass)

@@ -40,6 +40,8 @@ module lhn_tracker_chk
     input logic           [NUM_ENTRIES-1:0] link_en,
     input logic           [NUM_ENTRIES-1:0] pass_en,
     input logic           [NUM_CLASSES-1:0] link_pop,
+    input logic                             maint_trk_pass_armed,
+    input logic                             maint_trk_pass_valid,
     input logic                             trk_pipe_pass_valid,
     // A pass is checked by its line only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -257,6 +259,12 @@ module lhn_tracker_chk
     end
   end
 
+  // The issue stage keeps the set of an armed walk's next pass free, which
+  // covers the walk's own issue cycle only if the walk issues while armed
+  a_walk_armed :
+  assert property (maint_trk_pass_valid |-> maint_trk_pass_armed && !trk_pipe_pass_valid)
+  else $error("walk pass issued while not armed or beside a tracker pass");
+
   a_one_pass :
   assert property ($onehot0(pass_en))
   else $error("more than one pass issued in a cycle");
@@ -329,6 +337,8 @@ bind lhn_tracker lhn_tracker_chk u_lhn_tracker_chk (
     .link_en              (link_en),
     .pass_en              (pass_en),
     .link_pop             (link_pop),
+    .maint_trk_pass_armed (maint_trk_pass_armed),
+    .maint_trk_pass_valid (maint_trk_pass_valid),
     .trk_pipe_pass_valid  (trk_pipe_pass_valid),
     .trk_pipe_pass        (trk_pipe_pass),
     .pipe_trk_busy        (pipe_trk_busy)

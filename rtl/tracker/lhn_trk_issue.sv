@@ -20,6 +20,11 @@ module lhn_trk_issue
     input logic         [ENTRY_WIDTH-1:0] new_entry,
     input lhn_trk_req_t                   new_req,
 
+    // Walk pass of the maintenance engine, armed while it may issue
+    input logic                     walk_pass_armed,
+    input logic                     walk_pass_valid,
+    input logic [SLC_SET_WIDTH-1:0] walk_pass_set,
+
     // Issue
     output logic      [NUM_ENTRIES-1:0] pass_en,
     output logic                        trk_pipe_pass_valid,
@@ -43,6 +48,9 @@ module lhn_trk_issue
   logic                                pass_valid_q;
   lhn_pass_t                           pass_q;
   logic          [  SLC_SET_WIDTH-1:0] pass_set;
+  logic          [  SLC_SET_WIDTH-1:0] walk_set;
+  logic                                slot_valid;
+  logic          [  SLC_SET_WIDTH-1:0] slot_set;
   logic                                first_valid_q;
   logic          [  SLC_SET_WIDTH-1:0] first_set_q;
   logic                                second_valid_q;
@@ -62,21 +70,27 @@ module lhn_trk_issue
   // the two preceding cycles, and blocks the bank of the older of those two,
   // whose P4 write would meet the new pass's P1 read. The set is the low part of
   // the line address, so a bank match covers that pass's set as well.
-  assign pass_set = slc_set_of(pass_q.line_addr);
+  assign pass_set   = slc_set_of(pass_q.line_addr);
+
+  // A walk pass takes an issue slot that the pass register left empty, and
+  // it can write an uncorrectable way, so it enters the history like a pass
+  assign walk_set   = walk_pass_set;
+  assign slot_valid = pass_valid_q || walk_pass_valid;
+  assign slot_set   = pass_valid_q ? pass_set : walk_set;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_valid_q  <= 1'b0;
       second_valid_q <= 1'b0;
     end else begin
-      first_valid_q  <= pass_valid_q;
+      first_valid_q  <= slot_valid;
       second_valid_q <= first_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pass_valid_q) begin
-      first_set_q <= pass_set;
+    if (slot_valid) begin
+      first_set_q <= slot_set;
     end
     if (first_valid_q) begin
       second_bank_q <= first_set_q[BANK_WIDTH-1:0];
@@ -94,6 +108,7 @@ module lhn_trk_issue
     for (int index = 0; index < NUM_ENTRIES; index++) begin
       line_next[index] = link_en[index] ? new_req.line_addr : entry_view[index].req.line_addr;
       early_busy_d[index] = (pass_valid_q && (slc_set_of(line_next[index]) == pass_set)) ||
+          (walk_pass_valid && (slc_set_of(line_next[index]) == walk_set)) ||
           (first_valid_q && (bank_of(line_next[index]) == first_set_q[BANK_WIDTH-1:0]));
     end
   end
@@ -106,12 +121,15 @@ module lhn_trk_issue
     end
   end
 
+  // Whether the walk issues in this cycle is known too late for the pick, so
+  // the set of its next pass is kept out for as long as the walk is armed
   always_comb begin
     for (int index = 0; index < NUM_ENTRIES; index++) begin
       is_lookup[index] = (entry_view[index].phase == PHASE_LOOKUP);
       is_complete[index] = (entry_view[index].phase == PHASE_COMPLETE);
       busy[index] = early_busy_q[index] ||
-          (pass_valid_q && (slc_set_of(entry_view[index].req.line_addr) == pass_set));
+          (pass_valid_q && (slc_set_of(entry_view[index].req.line_addr) == pass_set)) ||
+          (walk_pass_armed && (slc_set_of(entry_view[index].req.line_addr) == walk_set));
     end
   end
 
@@ -145,7 +163,9 @@ module lhn_trk_issue
   // A head linked this cycle is younger than every entry, so it goes only when no other is ready
   assign new_busy = (pass_valid_q && (slc_set_of(
       new_req.line_addr
-  ) == pass_set)) || (first_valid_q && (slc_set_of(
+  ) == pass_set)) || (walk_pass_armed && (slc_set_of(
+      new_req.line_addr
+  ) == walk_set)) || (first_valid_q && (slc_set_of(
       new_req.line_addr
   ) == first_set_q)) || (second_valid_q && (bank_of(
       new_req.line_addr

@@ -32,6 +32,7 @@ module tb_maint_walk;
   logic                                          stall;
   logic           [               NUM_BANKS-1:0] bank_block;
   logic                                          window;
+  logic                                          pass_armed;
   logic                                          req_valid;
   logic           [         LINE_ADDR_WIDTH-1:0] req_line;
   logic                                          req_inv;
@@ -63,6 +64,7 @@ module tb_maint_walk;
       .maint_trk_stall      (stall),
       .maint_trk_bank_block (bank_block),
       .trk_maint_window     (window),
+      .maint_trk_pass_armed (pass_armed),
       .maint_trk_req_valid  (req_valid),
       .maint_trk_req_line   (req_line),
       .maint_trk_req_inv    (req_inv),

@@ -72,6 +72,12 @@ module tb_trkpipe;
   logic                                   da_pipe_space;
   lhn_ras_event_t                         pipe_cfg_sf_event;
   lhn_ras_event_t                         pipe_cfg_tag_event;
+  logic                                   walk_armed;
+  logic                                   walk_valid;
+  logic             [LINE_ADDR_WIDTH-1:0] walk_line;
+  lhn_pass_t                              walk_pass;
+  logic                                   pipe_pass_valid;
+  lhn_pass_t                              pipe_pass;
 
   initial begin
     clk = 1'b0;
@@ -87,6 +93,9 @@ module tb_trkpipe;
       .new_valid          (new_valid),
       .new_entry          (new_entry),
       .new_req            (new_req),
+      .walk_pass_armed    (walk_armed),
+      .walk_pass_valid    (walk_valid),
+      .walk_pass_set      (walk_line[SLC_SET_WIDTH-1:0]),
       .pass_en            (pass_en),
       .trk_pipe_pass_valid(trk_pipe_pass_valid),
       .trk_pipe_pass      (trk_pipe_pass)
@@ -106,9 +115,20 @@ module tb_trkpipe;
       .trk_pipe_lock      (trk_pipe_lock)
   );
 
-  // Walk sets of maintenance passes, which this bench never issues
+  // Walk passes of a maintenance engine stand-in share the pipeline's input
+  // slot, and the sets they read are not checked here
   logic          unused_walk_valid;
   lhn_walk_set_t unused_walk;
+
+  always_comb begin
+    walk_pass           = '0;
+    walk_pass.kind      = PASS_WALK;
+    walk_pass.opcode    = OP_CLEAN;
+    walk_pass.line_addr = walk_line;
+  end
+
+  assign pipe_pass_valid = trk_pipe_pass_valid || walk_valid;
+  assign pipe_pass       = walk_valid ? walk_pass : trk_pipe_pass;
 
   lhn_pipe u_pipe (
       .clk                     (clk),
@@ -117,8 +137,8 @@ module tb_trkpipe;
       .pipe_init_done          (pipe_init_done),
       .cfg_pipe_cfg            (cfg_pipe_cfg),
       .pipe_cfg_inj_done       (pipe_cfg_inj_done),
-      .trk_pipe_pass_valid     (trk_pipe_pass_valid),
-      .trk_pipe_pass           (trk_pipe_pass),
+      .trk_pipe_pass_valid     (pipe_pass_valid),
+      .trk_pipe_pass           (pipe_pass),
       .pipe_trk_busy           (pipe_trk_busy),
       .pipe_trk_result_valid   (pipe_trk_result_valid),
       .pipe_trk_result         (pipe_trk_result),
@@ -156,6 +176,7 @@ module tb_trkpipe;
   int space_percent;
   int wbb_percent;
   int claim_percent;
+  int walk_percent;
   int work_max;
   int wake_max;
   bit traffic_on;
@@ -171,6 +192,8 @@ module tb_trkpipe;
   int bypasses;
   int set_waits;
   int bank_waits;
+  int walks;
+  int walk_waits;
   int allocated;
   int released;
 
@@ -236,6 +259,7 @@ module tb_trkpipe;
 
   // Passes presented to the pipeline, by cycle
   bit                                   shown_valid    [    History];
+  bit                                   shown_walk     [    History];
   logic           [LINE_ADDR_WIDTH-1:0] shown_line     [    History];
 
   function automatic int slot_of(int at);
@@ -323,9 +347,14 @@ module tb_trkpipe;
     ));
   endfunction
 
-  // The tracker holds a pick exactly when the pass would meet one in flight
+  // The tracker holds a pick exactly when the pass would meet one in flight,
+  // or when it is on the set of the next pass of an armed walk
+  function automatic bit walk_holds(logic [LINE_ADDR_WIDTH-1:0] line);
+    return walk_armed && (set_of(walk_line) == set_of(line));
+  endfunction
+
   function automatic bit may_hold(logic [LINE_ADDR_WIDTH-1:0] line, int now);
-    return unsafe_at(line, now + 1);
+    return unsafe_at(line, now + 1) || walk_holds(line);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -353,8 +382,11 @@ module tb_trkpipe;
         fail($sformatf("pass of entry %0d was not picked in the cycle before", trk_pipe_pass.entry
              ));
       end
-    end else if (shown(cycle)) begin
+    end else if (shown(cycle) && !shown_walk[slot_of(cycle)]) begin
       fail("picked pass did not reach the pipeline");
+    end
+    if (walk_valid && (trk_pipe_pass_valid || !shown_walk[slot_of(cycle)])) begin
+      fail("walk pass issued in a cycle that was not free");
     end
 
     // A ready head that no rule holds must go
@@ -368,6 +400,8 @@ module tb_trkpipe;
         if (!may_hold(line, cycle)) begin
           could_go  = 1;
           candidate = index;
+        end else if (!unsafe_at(line, cycle + 1)) begin
+          walk_waits++;
         end else if (unsafe_at(line, cycle + 1)) begin
           if (shown(
                   cycle + 1 - BankDistance
@@ -396,6 +430,7 @@ module tb_trkpipe;
   function automatic void record_pass();
     int index;
     shown_valid[slot_of(cycle+1)] = 1'b0;
+    shown_walk[slot_of(cycle+1)]  = 1'b0;
     for (index = 0; index < NUM_ENTRIES; index++) begin
       if (pass_en[index]) begin
         if (!((entry_view[index].head && ((phase[index] == PHASE_LOOKUP) ||
@@ -418,6 +453,7 @@ module tb_trkpipe;
   function automatic void take_result();
     int index;
     if (!pipe_trk_result_valid) return;
+    if (pipe_trk_result.kind == PASS_WALK) return;
     index = int'(pipe_trk_result.entry);
     if (phase[index] != PHASE_PASS) begin
       fail($sformatf("result for entry %0d in phase %s", index, phase[index].name()));
@@ -596,6 +632,32 @@ module tb_trkpipe;
     end
   endfunction
 
+  // The walk stand-in arms on a random set and issues in a free slot that
+  // meets no pass in flight, by the same rules as a tracker pass
+  function automatic void walk_step();
+    logic [LINE_ADDR_WIDTH-1:0] line;
+    bit                         armed;
+    bit                         issue;
+    armed = walk_armed;
+    line  = walk_line;
+    if (!walk_armed || walk_valid) begin
+      armed = traffic_on && chance(walk_percent);
+      if (armed && (num_lines > 0)) begin
+        line = LINE_ADDR_WIDTH'(lines[rand_range(0, num_lines-1)][SF_SET_WIDTH-1:0]);
+      end
+    end
+    issue = armed && !shown(cycle + 1) && !unsafe_at(line, cycle + 1);
+    if (issue) begin
+      shown_valid[slot_of(cycle+1)] = 1'b1;
+      shown_walk[slot_of(cycle+1)]  = 1'b1;
+      shown_line[slot_of(cycle+1)]  = line;
+      walks++;
+    end
+    walk_valid <= issue;
+    walk_armed <= armed;
+    walk_line  <= line;
+  endfunction
+
   function automatic void drive_inputs();
     for (int index = 0; index < NUM_ENTRIES; index++) begin
       entry_view[index]  <= view_of(index);
@@ -621,6 +683,7 @@ module tb_trkpipe;
       take_result();
       advance_entries();
       link_new();
+      walk_step();
       drive_inputs();
     end
     cycle <= cycle + 1;
@@ -710,6 +773,10 @@ module tb_trkpipe;
     space_percent  = 85;
     wbb_percent    = 80;
     claim_percent  = 3;
+    walk_percent   = 0;
+    walk_armed     = 1'b0;
+    walk_valid     = 1'b0;
+    walk_line      = '0;
     work_max       = 12;
     wake_max       = 16;
     for (int index = 0; index < NUM_ENTRIES; index++) begin
@@ -720,7 +787,10 @@ module tb_trkpipe;
       looked_up[index]  = 1'b0;
       req[index]        = '0;
     end
-    for (int slot = 0; slot < History; slot++) shown_valid[slot] = 1'b0;
+    for (int slot = 0; slot < History; slot++) begin
+      shown_valid[slot] = 1'b0;
+      shown_walk[slot]  = 1'b0;
+    end
     if (!$value$plusargs("test=%s", test)) test = "same_set";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
@@ -767,6 +837,14 @@ module tb_trkpipe;
         require(bank_waits > 0, "bank holds");
         require(set_waits > 0, "set holds");
       end
+      "walk": begin
+        lines_mixed();
+        walk_percent = 30;
+        run(cycles);
+        require(walks > 0, "walk passes");
+        require(walk_waits > 0, "holds for an armed walk");
+        require(set_waits > 0, "set holds");
+      end
       default: fail({"unknown test ", test});
     endcase
     require(completions > 0, "completion passes");
@@ -778,6 +856,7 @@ module tb_trkpipe;
              lookups, completions, bypasses, replays);
     $display("%0d back-invalidations (%0d claims), %0d entries used, %0d set waits, %0d bank waits",
              binvs, claims, allocated, set_waits, bank_waits);
+    $display("%0d walk passes, %0d waits for an armed walk", walks, walk_waits);
     $display("%0d cycles, %0.2f passes per cycle", cycle, real'(passes) / real'(cycle));
     if (errors == 0) begin
       $display("TEST PASSED");
