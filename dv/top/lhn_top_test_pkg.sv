@@ -375,6 +375,7 @@ package lhn_top_test_pkg;
         "bw_slc_hit":             bw_slc_hit();
         "fair_one_line":          fair(1'b0, 1'b0);
         "fair_one_line_atomic":   fair(1'b1, 1'b0);
+        "dt_read_once_reuse":     dt_read_once_reuse();
         default: begin
           fail($sformatf("no test named %0s", test));
           $fatal(1, "unknown test");
@@ -797,6 +798,67 @@ package lhn_top_test_pkg;
         if (k >= 2) check(hits(rows[k]) > 0, $sformatf("row %0s was not reached", rows[k]));
         release_line(line);
       end
+    endtask
+
+    // A READ_ONCE whose data array read waits behind stalled DAT out beats,
+    // while a new request can take a freed entry at once. The corrected error
+    // in its line must be captured with the READ_ONCE's own address, port and
+    // opcode.
+    task dt_read_once_reuse();
+      lhn_laddr_t   line;
+      lhn_laddr_t   other;
+      lhn_laddr_t   fillers[12];
+      lhn_rn_op     filler_ops[12];
+      lhn_rn_op     other_op;
+      lhn_io_burst  b;
+      lhn_capture_t exp;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      int unsigned  low_max;
+      cls   = int'(ERR_DATA_CORR);
+      line  = lhn_make_line(3, {4'h1, 10'h0A5}, 28'h0E00);
+      other = lhn_make_line(3, {4'h1, 10'h0B6}, 28'h0E01);
+      foreach (fillers[k]) fillers[k] = lhn_make_line(3, {4'h2, 10'(10'h040 + k * 9)}, 28'(28'h0E10 + k));
+      expect_no_error(cls);
+      write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+
+      // Clean SLC copies for the stalled reads, and the line with its error
+      foreach (fillers[k]) setup(fillers[k], "SLC_CLEAN");
+      do_op(1, OP_RD_UNIQUE, line);
+      store(1, line);
+      inject(2, 1'b0, 3);
+      do_op(1, OP_WB_DIRTY, line);
+      expect_injected();
+
+      // DAT out stalls at every requester. The SLC hits of two ports fill their
+      // port and fabric buffers, the slice's fabric queue, its data out merge
+      // and the data array's output FIFO, so the next direct read waits in its
+      // bank queue.
+      low_max               = cfg.ready_low_max;
+      cfg.ready_low_max     = 100000;
+      cfg.dat_ready_pct     = 0;
+      foreach (fillers[k]) filler_ops[k] = env.rn[1 + k % 2].issue(OP_RD_SHARED, fillers[k]);
+      env.wait_cycles(150);
+      b = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, 3);
+      env.io.submit(b);
+      env.wait_cycles(80);
+      other_op = env.rn[5].issue(OP_RD_SHARED, other);
+      env.wait_cycles(150);
+      check(!b.done, "the READ_ONCE finished while DAT out was stalled");
+      cfg.dat_ready_pct = 100;
+      cfg.ready_low_max = low_max;
+
+      foreach (filler_ops[k]) env.wait_op(filler_ops[k]);
+      env.wait_op(other_op);
+      env.wait_burst(b);
+      exp = capture_of(longint'(lhn_addr_of(line)), 3, int'(line[9:0]), 1'b1, 16, int'(OP_READ_ONCE),
+                       -1, 8);
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+      foreach (fillers[k]) release_line(fillers[k]);
+      release_line(other);
+      release_line(line);
     endtask
 
     // -------------------------------------------------------------------------
