@@ -39,6 +39,11 @@ module lhn_tracker_chk
     input logic           [NUM_ENTRIES-1:0] reserve_en,
     input logic           [NUM_ENTRIES-1:0] link_en,
     input logic           [NUM_ENTRIES-1:0] pass_en,
+    input logic           [NUM_CLASSES-1:0] link_pop,
+    input logic                             da_out_done_valid,
+    input logic           [ENTRY_WIDTH-1:0] da_out_done_entry,
+    input logic                             maint_trk_pass_armed,
+    input logic                             maint_trk_pass_valid,
     input logic                             trk_pipe_pass_valid,
     // A pass is checked by its line only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -218,6 +223,16 @@ module lhn_tracker_chk
   else $error("atomic result for entry %0d, which runs no atomic", atomic_trk_rsp_entry);
 
   // ---------------------------------------------------------------------------
+  // Direct data array reads
+  // ---------------------------------------------------------------------------
+
+  // A beat that leaves the array after its entry was freed or reused carries
+  // an HTID that names another transaction
+  a_da_done_live :
+  assert property (da_out_done_valid |-> (entry_view[da_out_done_entry].phase == PHASE_WORK))
+  else $error("direct read of entry %0d left the data array after it finished", da_out_done_entry);
+
+  // ---------------------------------------------------------------------------
   // Allocation and issue
   // ---------------------------------------------------------------------------
 
@@ -256,9 +271,20 @@ module lhn_tracker_chk
     end
   end
 
+  // The issue stage keeps the set of an armed walk's next pass free, which
+  // covers the walk's own issue cycle only if the walk issues while armed
+  a_walk_armed :
+  assert property (maint_trk_pass_valid |-> maint_trk_pass_armed && !trk_pipe_pass_valid)
+  else $error("walk pass issued while not armed or beside a tracker pass");
+
   a_one_pass :
   assert property ($onehot0(pass_en))
   else $error("more than one pass issued in a cycle");
+
+  // The retried-line count of the grant stage moves by one per cycle
+  a_one_link_pop :
+  assert property ($onehot0(link_pop))
+  else $error("reservations of both classes linked in one cycle");
 
   a_result_in_pass :
   assert property (pipe_trk_result_valid |->
@@ -322,6 +348,11 @@ bind lhn_tracker lhn_tracker_chk u_lhn_tracker_chk (
     .reserve_en           (reserve_en),
     .link_en              (link_en),
     .pass_en              (pass_en),
+    .link_pop             (link_pop),
+    .da_out_done_valid    (dout_trk_da_done_valid),
+    .da_out_done_entry    (dout_trk_da_done_entry),
+    .maint_trk_pass_armed (maint_trk_pass_armed),
+    .maint_trk_pass_valid (maint_trk_pass_valid),
     .trk_pipe_pass_valid  (trk_pipe_pass_valid),
     .trk_pipe_pass        (trk_pipe_pass),
     .pipe_trk_busy        (pipe_trk_busy)
