@@ -216,16 +216,19 @@ module lhn_pipe_table
             lookup_row.sf    = SF_INVALIDATE;
           end
           SF_O: begin
-            // W3
+            // W3, an O owner always returns its dirty data
             lookup_row.snoop = SNOOP_INV_DATA_ALL;
             lookup_row.data  = DATA_SNOOP;
             lookup_row.sf    = SF_INVALIDATE;
           end
           SF_U: begin
-            // W4: the base read runs beside INV_DATA, and u's data replaces it
-            lookup_row.snoop = SNOOP_INV_DATA_ALL;
-            lookup_row.data  = DATA_BASE;
-            lookup_row.sf    = SF_INVALIDATE;
+            // W4: u may answer without data, so the SLC way and any base read wait for
+            // the completion pass, as in A4
+            lookup_row.snoop    = SNOOP_INV_DATA_ALL;
+            lookup_row.data     = DATA_SNOOP;
+            lookup_row.sf       = SF_INVALIDATE;
+            lookup_row.slc      = SLC_HOLD;
+            lookup_row.complete = COMPLETE_YES;
           end
         endcase
       end
@@ -388,8 +391,8 @@ module lhn_pipe_table
         end
       end
 
-      // A3, A4: owner data, else the SLC copy or memory, then the write
-      OP_ATOMIC: begin
+      // W4, A3, A4: owner data, else the SLC copy or memory, then the write
+      OP_WR_UNIQUE_PTL, OP_ATOMIC: begin
         complete_row.slc = SLC_FILL_DIRTY;
         if (!snoop.any_data) begin
           complete_row.data = DATA_BASE;

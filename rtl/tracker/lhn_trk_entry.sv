@@ -189,6 +189,7 @@ module lhn_trk_entry
   logic                                    is_atomic;
   logic                                    result_go;
   logic                                    atomic_last;
+  logic                                    write_last;
   logic                                    result_to_buf;
   lhn_data_src_e                           result_src;
   logic                                    unused_result_fields;
@@ -250,6 +251,7 @@ module lhn_trk_entry
   assign result_src = result.data_src;
   assign result_go = (result.resp == RESP_WR_GO);
   assign atomic_last = is_atomic && !result.need_complete && (result_go || go_seen_q);
+  assign write_last = is_write_op && !result.need_complete && (result_go || go_seen_q);
   assign result_to_buf = (result_src == SRC_SNOOP) ||
                          (((result_src == SRC_SLC) || (result_src == SRC_MEM)) &&
                           ((result.resp != RESP_DATA) || result.snoop_sent));
@@ -458,8 +460,9 @@ module lhn_trk_entry
       beats_d = result_go ? (is_atomic ? BEAT_COUNT_WIDTH'(1) : BEAT_COUNT_WIDTH'(2)) : '0;
       ack_wait_d = result.wait_ack;
       go_pending_d = result_go;
+      // A write's COMP follows the SLC or memory write of its last round
       rsp_pending_d    = (result.resp == RESP_COMP) || (result.resp == RESP_COMP_FAIL) ||
-                         (result.resp == RESP_ERROR) || (result_go && is_write_op);
+                         (result.resp == RESP_ERROR) || write_last;
       // An atomic runs in its last round, after a completion pass that read the base if any
       go_seen_d = go_seen_q || result_go;
       exec_pending_d = atomic_last;
@@ -495,9 +498,11 @@ module lhn_trk_entry
     end
     if (mem_rd_hit) begin
       mem_rd_wait_d = 1'b0;
+      // A write or atomic whose base read fails only poisons its buffer, and it may
+      // already be in its completion round, so it takes no further pass
       if (mem_rd_done_err) begin
         mem_err_d       = 1'b1;
-        need_complete_d = need_complete_q || !is_atomic;
+        need_complete_d = need_complete_q || !(is_atomic || is_write_op);
       end
     end
     if (beat_hit && (beat_mode == BUF_WRITE) && (beats_q != '0)) begin
