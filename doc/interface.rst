@@ -1153,10 +1153,14 @@ answers, R then sends its data, and the response follows the write.
      - INV_DATA to u
      - u's data if u returned data, else SLC/mem
 
-Base data from an owner replaces base data from the SLC or memory whichever
-arrives first, and neither replaces a byte that R has written. An ATOMIC in
-rows A3 and A4 reads the SLC or memory only after the owner has answered
-without data, and takes the SLC way for its line at that point.
+Base data never replaces a byte that R has written. The SLC or memory is
+read for the base only when no owner is snooped (rows W1, W2, A1 and A2) or
+the owner has answered without data. In rows W4, A3 and A4 the home
+therefore waits for the owner's answer before it reads the base, and takes
+the SLC way for the line at that point. A memory read error can fail such
+a request (section 8.7) only when the owner sent no data. Row W3 takes its
+way at lookup and reads no base, because an O owner holds the line dirty
+and always returns it with INV_DATA.
 WR_UNIQUE_PTL and WR_UNIQUE_FULL are answered with COMP. An ATOMIC is
 answered with its old-value beat, computed from the base data once every
 snoop has been answered and the operand has arrived, and the new line is
