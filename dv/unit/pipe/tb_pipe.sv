@@ -899,7 +899,7 @@ module tb_pipe;
                     (e.slc == SLC_FLUSH)) && (!r.slc_way_valid || (int'(r.slc_way) != slc_way_of[line]))) begin
       fail({where, ": SLC way of the hit not recorded"});
     end
-    if ((e.row inside {ROW_A3, ROW_A4}) && !slc_hit && r.slc_way_valid)
+    if ((e.row inside {ROW_W4, ROW_A3, ROW_A4}) && !slc_hit && r.slc_way_valid)
       fail({where, ": SLC way recorded on a miss before the owner answered"});
 
     // SF way recorded
@@ -1128,7 +1128,7 @@ module tb_pipe;
       OP_BINV: begin
         if (data) fill = predict_fill(line, pass_flight.lock.slc_lock);
       end
-      OP_ATOMIC: begin
+      OP_WR_UNIQUE_PTL, OP_ATOMIC: begin
         fill = predict_fill(line, pass_flight.lock.slc_lock);
         base_read = !data;
       end
@@ -1166,7 +1166,7 @@ module tb_pipe;
       return;
     end
 
-    // Base read of an atomic whose owner answered without data
+    // Base read of a write or atomic whose owner answered without data
     if (pipe_mem_rd_valid != (base_read && !fill.hit)) begin
       fail({where, ": memory read presence"});
     end else if (pipe_mem_rd_valid) begin
@@ -1202,9 +1202,9 @@ module tb_pipe;
           fail({where, ": work without snoop data"});
         end
       end
-      OP_ATOMIC: begin
+      OP_WR_UNIQUE_PTL, OP_ATOMIC: begin
         if (fill.hit || fill.new_way) begin
-          if (!r.slc_fill || r.mem_write) fail({where, ": atomic line not written into the SLC"});
+          if (!r.slc_fill || r.mem_write) fail({where, ": written line not stored in the SLC"});
           if (!r.slc_way_valid || (int'(r.slc_way) != fill.way))
             fail($sformatf("%s: fill way %0d, expected %0d", where, r.slc_way, fill.way));
           if (!fill.hit) check_victim(entry, fill, where);
@@ -1212,7 +1212,7 @@ module tb_pipe;
           apply_fill(line, fill, 1);
         end else begin
           if (r.slc_fill || !r.mem_write)
-            fail({where, ": atomic line not sent to memory with every way locked"});
+            fail({where, ": written line not sent to memory with every way locked"});
           if (pipe_mem_wbb_alloc_valid) fail({where, ": write-back slot without a victim"});
           bypasses++;
         end

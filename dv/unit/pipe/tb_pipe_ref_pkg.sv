@@ -364,14 +364,15 @@ package tb_pipe_ref_pkg;
         e.slc = SLC_WRITE_DIRTY;
       end
       ROW_W4: begin
-        // The base read runs beside INV_DATA, and u's data wins in the buffer
+        // u may answer without data, so the completion pass reads the base then and takes
+        // the SLC way
         e.resp = RESP_WR_GO;
         e.snoop = 1;
         e.snoop_opcode = SNP_INV_DATA;
         e.targets = own;
-        e.data = DATA_HOME;
-        e.via_buffer = 1;
-        e.slc = SLC_WRITE_DIRTY;
+        e.data = DATA_SNOOP;
+        e.complete = 1;
+        e.slc = SLC_LOCK_HIT;
       end
       ROW_A3, ROW_A4: begin
         // The completion pass reads the base if the owner had none and takes the SLC way

@@ -117,6 +117,7 @@ module tb_tracker;
     int               offset;
     logic [127:0]     operand;
     bit               atomic_deferred;
+    bit               write_deferred;
     bit               atomic_applied;
     logic [63:0]      old_value;
     bit               old_poison;
@@ -474,6 +475,8 @@ module tb_tracker;
   int              atomic_direct;
   int              atomic_owner_data;
   int              atomic_owner_empty;
+  int              write_owner_data;
+  int              write_owner_empty;
   int              atomic_cas_match;
   int              atomic_cas_miss;
   int              atomic_mem_err;
@@ -745,12 +748,15 @@ module tb_tracker;
     end
   endfunction
 
-  // A failed memory read needs a completion pass to fix the SF, which atomics never change
+  // A failed memory read needs a completion pass to fix the SF, which writes and atomics
+  // never change
   function automatic bit completion_needed(input int t);
     if (!known_txn(t, "completion check")) begin
       return 1'b0;
     end
-    return txns[t].need_complete || (txns[t].mem_err && (txns[t].opcode != OP_ATOMIC));
+    return txns[t].need_complete ||
+           (txns[t].mem_err &&
+            !(txns[t].opcode inside {OP_ATOMIC, OP_WR_UNIQUE_PTL, OP_WR_UNIQUE_FULL}));
   endfunction
 
   function automatic void event_done(input int t);
@@ -844,6 +850,7 @@ module tb_tracker;
     txns[t].fill          = FILL_NONE;
     txns[t].mem_err       = 1'b0;
     txns[t].events_left   = 0;
+    txns[t].write_deferred = 1'b0;
 
     if (txns[t].is_binv) begin
       txns[t].plan = PLAN_BINV;
@@ -955,33 +962,56 @@ module tb_tracker;
         txns[t].events_left  = 1;
       end
       PLAN_WRITE_MERGE, PLAN_WRITE_FULL: begin
-        value.resp = RESP_WR_GO;
-        value.slc_fill = 1'b1;
-        value.slc_way_valid = 1'b1;
-        value.slc_way = 4'(txns[t].slc_way);
-        value.snoop_sent = chance(40);
-        txns[t].snoop = value.snoop_sent;
-        txns[t].snoop_data = value.snoop_sent && (txns[t].plan == PLAN_WRITE_MERGE) && chance(50);
-        txns[t].expect_go = 1'b1;
-        txns[t].expect_da_wr = 1'b1;
-        txns[t].expect_final = 1'b1;
-        txns[t].final_op = RSPO_COMP;
-        txns[t].grant = CS_I;
-        txns[t].write_beats_left = 2;
-        txns[t].events_left = 4 + (txns[t].snoop ? 1 : 0);
-        if (txns[t].plan == PLAN_WRITE_MERGE) begin
-          txns[t].fill             = chance(knob_mem_fill_percent) ? FILL_MEM : FILL_DA;
-          value.data_src           = (txns[t].fill == FILL_MEM) ? SRC_MEM : SRC_SLC;
-          txns[t].mem_err          = (txns[t].fill == FILL_MEM) && chance(knob_mem_err_percent);
-          txns[t].final_op         = txns[t].mem_err ? RSPO_ERROR : RSPO_COMP;
-          txns[t].fill_after_write = chance(50);
-          txns[t].events_left++;
-          if (!txns[t].fill_after_write) begin
-            schedule_fill(t, plan_base + rand_range(0, 3));
-          end
-        end
-        if (txns[t].snoop) begin
+        txns[t].write_deferred = (txns[t].plan == PLAN_WRITE_MERGE) && chance(35);
+        if (txns[t].write_deferred) begin
+          // W4 snoops the unique holder and leaves the write and any base read to the
+          // completion pass
+          value.resp               = RESP_WR_GO;
+          value.snoop_sent         = 1'b1;
+          value.data_src           = SRC_SNOOP;
+          value.slc_way_valid      = chance(50);
+          value.slc_way            = 4'(txns[t].slc_way);
+          txns[t].need_complete    = 1'b1;
+          txns[t].snoop            = 1'b1;
+          txns[t].snoop_data       = chance(50);
+          txns[t].fill             = txns[t].snoop_data ? FILL_SNOOP : FILL_NONE;
+          txns[t].expect_go        = 1'b1;
+          txns[t].expect_final     = 1'b1;
+          txns[t].final_op         = RSPO_COMP;
+          txns[t].grant            = CS_I;
+          txns[t].write_beats_left = 2;
+          txns[t].fill_after_write = 1'b0;
+          txns[t].events_left      = 3;
           schedule_snoop(t);
+        end else begin
+          value.resp = RESP_WR_GO;
+          value.slc_fill = 1'b1;
+          value.slc_way_valid = 1'b1;
+          value.slc_way = 4'(txns[t].slc_way);
+          value.snoop_sent = chance(40);
+          txns[t].snoop = value.snoop_sent;
+          txns[t].snoop_data = value.snoop_sent && (txns[t].plan == PLAN_WRITE_MERGE) && chance(50);
+          txns[t].expect_go = 1'b1;
+          txns[t].expect_da_wr = 1'b1;
+          txns[t].expect_final = 1'b1;
+          txns[t].final_op = RSPO_COMP;
+          txns[t].grant = CS_I;
+          txns[t].write_beats_left = 2;
+          txns[t].events_left = 4 + (txns[t].snoop ? 1 : 0);
+          if (txns[t].plan == PLAN_WRITE_MERGE) begin
+            txns[t].fill             = chance(knob_mem_fill_percent) ? FILL_MEM : FILL_DA;
+            value.data_src           = (txns[t].fill == FILL_MEM) ? SRC_MEM : SRC_SLC;
+            txns[t].mem_err          = (txns[t].fill == FILL_MEM) && chance(knob_mem_err_percent);
+            txns[t].final_op         = txns[t].mem_err ? RSPO_ERROR : RSPO_COMP;
+            txns[t].fill_after_write = chance(50);
+            txns[t].events_left++;
+            if (!txns[t].fill_after_write) begin
+              schedule_fill(t, plan_base + rand_range(0, 3));
+            end
+          end
+          if (txns[t].snoop) begin
+            schedule_snoop(t);
+          end
         end
       end
       PLAN_READ_ONCE: begin
@@ -1128,6 +1158,44 @@ module tb_tracker;
       atomic_write_plan(t, value);
       txns[t].events_left = 3;
       schedule_fill(t, plan_base + rand_range(0, 3));
+    end
+    if (value.slc_way_valid) begin
+      txns[t].slc_recorded     = 1'b1;
+      txns[t].slc_record_cycle = plan_base - 1;
+    end
+    return value;
+  endfunction
+
+  // Completion pass of W4: the line's way, and the base read when the holder sent none
+  function automatic lhn_pass_result_t write_completion(input int t, input logic [5:0] entry);
+    lhn_pass_result_t value;
+    plan_base   = now + ResultLatency + 1;
+    value       = '0;
+    value.kind  = PASS_COMPLETE;
+    value.entry = entry;
+    value.grant = CS_I;
+    if (!txns[t].slc_recorded) begin
+      txns[t].slc_way = rand_range(0, 15);
+    end
+    txns[t].completion_done = 1'b1;
+    if (txns[t].snoop_data) begin
+      if (chance(20)) begin
+        value.mem_write       = 1'b1;
+        txns[t].expect_mem_wr = 1'b1;
+      end else begin
+        value.slc_fill       = 1'b1;
+        value.slc_way_valid  = 1'b1;
+        value.slc_way        = 4'(txns[t].slc_way);
+        txns[t].expect_da_wr = 1'b1;
+      end
+      txns[t].events_left = 2;
+      write_owner_data++;
+    end else begin
+      atomic_write_plan(t, value);
+      txns[t].final_op    = txns[t].mem_err ? RSPO_ERROR : RSPO_COMP;
+      txns[t].events_left = 3;
+      schedule_fill(t, plan_base + rand_range(0, 3));
+      write_owner_empty++;
     end
     if (value.slc_way_valid) begin
       txns[t].slc_recorded     = 1'b1;
@@ -1325,6 +1393,8 @@ module tb_tracker;
       end
       if (txns[t].plan == PLAN_ATOMIC_GO) begin
         item.value = atomic_completion(t, pass.entry);
+      end else if (txns[t].write_deferred) begin
+        item.value = write_completion(t, pass.entry);
       end else begin
         item.value.kind  = PASS_COMPLETE;
         item.value.entry = pass.entry;
@@ -2916,6 +2986,9 @@ module tb_tracker;
         knob_da_ready        = 50;
         knob_mem_ready       = 50;
         drain("buffer");
+        if ((write_owner_data == 0) || (write_owner_empty == 0)) begin
+          fail("a deferred partial write case was never reached");
+        end
       end
       "atomic": begin
         // Atomics in chains on few lines, every base source and both fill orders
@@ -2963,6 +3036,8 @@ module tb_tracker;
     $display(
         "test %s: %0d transactions, %0d lookups, %0d retries, %0d grants, %0d query checks, %0d cycles",
         test_name, txn_count, lookups, retry_count, grant_count, query_checks, now);
+    $display("deferred partial writes: %0d owner data, %0d owner without data", write_owner_data,
+             write_owner_empty);
     $display(
         "atomics: %0d base at lookup, %0d owner data, %0d owner without data, CAS %0d matched %0d failed, %0d memory errors, %0d poisoned",
         atomic_direct, atomic_owner_data, atomic_owner_empty, atomic_cas_match, atomic_cas_miss,
