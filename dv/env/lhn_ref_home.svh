@@ -210,6 +210,41 @@ class lhn_ref_home;
     end while (result.size() != prior_size);
   endfunction
 
+  // An I/O write whose owner has sent its data home (rows W3 and W4) may land
+  // before its B response, as the owner's data with the written bytes over it.
+  // The act may still be ambiguous then, as in expanded().
+  function void landed_over_owner(lhn_ref_line rec, ref lhn_ref_value result[$]);
+    lhn_ref_value owned[$];
+    lhn_ref_value values[$];
+    int           prior_size;
+    if (rec.act == null || !(rec.act.kind inside {AK_IO_WRITE, AK_UNKNOWN}) || rec.io_float.size() == 0) return;
+    foreach (rec.act.snoops[p]) begin
+      lhn_ref_snoop snoop;
+      snoop = rec.act.snoops[p];
+      if (snoop == null || !snoop.done() || !snoop.rsp.data_to_home) continue;
+      foreach (rec.home[i]) begin
+        lhn_ref_value value;
+        value         = value_of(snoop.data, snoop.poison);
+        value.applied = rec.home[i].applied;
+        add_unique(owned, value);
+      end
+    end
+    foreach (owned[i]) values.push_back(owned[i]);
+    do begin
+      prior_size = values.size();
+      for (int i = 0; i < prior_size; i++) begin
+        foreach (rec.io_float[k]) begin
+          if (!values[i].has(rec.io_float[k].serial) && preds_in(rec.io_float[k], values[i])) begin
+            add_unique(values, rec.io_float[k].apply(values[i]));
+          end
+        end
+      end
+    end while (values.size() != prior_size && values.size() <= 64);
+
+    // The owner's data never lands without a write over it
+    for (int i = owned.size(); i < values.size(); i++) result.push_back(values[i]);
+  endfunction
+
   function void set_home(lhn_ref_line rec, ref lhn_ref_value values[$]);
     rec.home.delete();
     foreach (values[i]) add_unique(rec.home, values[i]);
@@ -968,6 +1003,7 @@ class lhn_ref_home;
     // reference sees it end, because its data write sends no message
     expanded(rec, rec.view.sf == SF_I || (rec.act != null && rec.act.kind inside {AK_IO_WRITE, AK_UNKNOWN}),
              now_values);
+    landed_over_owner(rec, now_values);
     foreach (now_values[i]) legal.push_back(now_values[i]);
     foreach (op.once_values[i]) legal.push_back(op.once_values[i]);
     ok = 1'b0;

@@ -340,6 +340,7 @@ package lhn_top_test_pkg;
         "sr4_mem_err_read":       sr4_mem_err_read();
         "partial_write_over_silent_owner":    partial_write_over_silent_owner();
         "atomic_over_silent_owner":           atomic_over_silent_owner();
+        "partial_write_owner_mem_err":        partial_write_owner_mem_err();
         "completion_pass_then_same_set_fill": completion_pass_then_same_set_fill();
         "err_sf_corr":            err_sf(1'b0);
         "err_sf_uncorr":          err_sf(1'b1);
@@ -1345,6 +1346,47 @@ package lhn_top_test_pkg;
             $sformatf("read after the atomic returned %0s, expected %0s", lhn_line_str(o.rdata),
                       lhn_line_str(expected)));
       release_line(line);
+    endtask
+
+    // A partial write over a unique holder with the line's next memory read
+    // failing. A dirty holder supplies the base, so memory is not read and the
+    // write completes. A clean holder answers without data, so the base comes
+    // from memory, and the words not written whole are poisoned.
+    task partial_write_owner_mem_err();
+      string     states[2] = '{"UM", "UE"};
+      bit [63:0] be        = 64'h0000_0000_0000_0FFF;
+      foreach (states[k]) begin
+        lhn_laddr_t line;
+        lhn_rn_op   o;
+        bit         dirty;
+        int         prior;
+        dirty = (states[k] == "UM");
+        line  = fresh_line();
+        setup(line, states[k]);
+        env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_SLVERR);
+        prior = hits("W4");
+        o = env.rn[4].issue_write(line, 1'b0, rng.line(), be);
+        o.expect_error = !dirty;
+        env.wait_op(o);
+        expect_row("W4", prior);
+        if (dirty) begin
+          check(!o.got_error, "partial write over a dirty holder answered ERROR");
+        end else begin
+          check(o.got_error, "partial write over a clean holder on a failed read not answered ERROR");
+        end
+        run_op(5, OP_RD_SHARED, line, o);
+        if (dirty) begin
+          check(o.rerr == 0 && o.rpoison == 0,
+                $sformatf("line written over a dirty holder read back with resp_err %02b poison %02b",
+                          o.rerr, o.rpoison));
+        end else begin
+          check(o.rerr == 0 && o.rpoison == 2'b11,
+                $sformatf("line written on a failed base read back with resp_err %02b poison %02b",
+                          o.rerr, o.rpoison));
+        end
+        env.mem[slice_of_l(line)].fail_reads(line, 0, AXI_RESP_SLVERR);
+        release_line(line);
+      end
     endtask
 
     // Two writebacks into one empty SLC set, the second arriving 0 to 8
