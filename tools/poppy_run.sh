@@ -19,8 +19,13 @@ cache=()
 status=$(mktemp)
 trap 'rm -f "$status"' EXIT
 
+# With LHN_STOP_AT_ERROR set the first error ends the run, which is enough for
+# a verdict where any error fails the test
+stop=()
+[[ -n ${LHN_STOP_AT_ERROR:-} ]] && stop=(--stop-after-errors 1)
+
 poppy sim --timescale 1ns/1ps -f "$file_list" --top "$top" --seed "$seed" --threads 1 \
-  --build-threads 1 "${cache[@]}" --status "$status" "$@"
+  --build-threads 1 "${cache[@]}" "${stop[@]}" --status "$status" "$@"
 code=$?
 
 # Exit 3 tells the runner that the sources did not build
