@@ -47,9 +47,11 @@ run_one() {
     MUTANT_LINE="$indent$new" awk -v l="$line_number" 'NR == l { print ENVIRON["MUTANT_LINE"]; next } { print }' \
       "$file" >"$copy/$file"
 
-    # Lint warnings do not stop a mutant build, so that the test decides
+    # Lint warnings do not stop a mutant build, so that the test decides. Any
+    # error kills a mutant, so its run ends at the first one rather than
+    # logging millions of them until the watchdog.
     (cd "$copy" && LHN_SIMS=$sim LHN_TESTS="$test_name" LHN_JOBS=1 LHN_RUN_LIMIT=300 \
-      LHN_VERILATOR_EXTRA=-Wno-fatal bash dv/run_tests.sh) >"$log" 2>&1
+      LHN_VERILATOR_EXTRA=-Wno-fatal LHN_STOP_AT_ERROR=1 bash dv/run_tests.sh) >"$log" 2>&1
     status=$(awk -v t="$test_name" -v s="$sim" '$2 == t && $3 == s { sub(/^known-/, "", $1); print $1; exit }' "$log")
     case $status in
       FAIL) outcome=killed ;;
