@@ -36,9 +36,23 @@ export LHN_SIM2_CACHE=$build_root/$sim2_name/cache
 verilator_flags=(--binary --timing --assert -Wall --x-assign unique --x-initial unique
   --unroll-count 32 -j 2 --output-groups 0 rtl/lint/lhn.vlt ${LHN_VERILATOR_EXTRA:-})
 
-# With LHN_COVERAGE set, the benches are built for line and branch coverage
-# in a tree of their own, and every run writes its data beside its log
-[[ -n $coverage ]] && verilator_flags+=(--coverage-line)
+# With LHN_COVERAGE set, the benches are built for line, branch and cover
+# property coverage in a tree of their own, and every run writes its data
+# beside its log
+[[ -n $coverage ]] && verilator_flags+=(--coverage-line --coverage-user dv/coverage.vlt)
+
+# The benches whose tests run for minutes at -O0 get -O1 for their code run
+# in every cycle. It runs 5 to 20 times faster, but doubles the compile time
+# of a large bench, which the short tests of the others do not pay back.
+optimized_benches=${LHN_OPTIMIZED_BENCHES:-tb_top tb_trkpipe tb_io_port tb_age_arb tb_fabric tb_tracker}
+
+# Every bench compiles the same Verilator run-time library, about 20 s of CPU
+# time at -O1, so the compiles go through a cache of the tree where present
+objcache=
+if command -v ccache >/dev/null 2>&1; then
+  objcache=ccache
+  export CCACHE_DIR=$build_root/ccache
+fi
 
 fail_pattern='%Error|(^|[^[:alnum:]_])(Error|ERROR|FATAL|Fatal)([^[:alnum:]_]|$)|[Aa]ssertion fail'
 
@@ -56,13 +70,10 @@ verilator_build() {
   exec {lock}>"$build_dir.lock"
   flock "$lock"
   if [[ ! -f $build_dir/built && ! -f $build_dir/failed ]]; then
-    # The top-level bench runs long tests, so its code run in every cycle is
-    # built with -O1, which compiles in about 2.5 times the time of -O0 and runs
-    # several times faster. The unit benches run for seconds.
     opt=-O0
-    [[ $top == tb_top ]] && opt=-O1
+    [[ " $optimized_benches " == *" $top "* ]] && opt=-O1
     if timeout "$compile_limit" verilator "${verilator_flags[@]}" -f "$file_list" \
-      -MAKEFLAGS "CXX=g++-14 OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
+      -MAKEFLAGS "CXX=g++-14 OBJCACHE=$objcache OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
       --top-module "$top" -Mdir "$build_dir" -o "V$top" >"$build_dir/compile.log" 2>&1 </dev/null; then
       touch "$build_dir/built"
     else
@@ -93,6 +104,7 @@ run_job() {
       return
     fi
     command=("$build_dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@")
+    rm -f "$log.dat"
     [[ -n $coverage ]] && command+=(+verilator+coverage+file+"$log.dat")
   else
     command=("$sim2_run" "$top" "$file_list" "$seed" "$@")
@@ -211,19 +223,27 @@ done
 # Runs
 # -----------------------------------------------------------------------------
 
-# The Verilator builds go first, then the runs of the second simulator and then
+# The Verilator builds go first, the bench with the most tests ahead because
+# its build is the longest. The runs of the second simulator follow and then
 # those of Verilator, each with the random tests ahead, so that no run waits
-# for its build and the long runs do not end the queue
+# for its build and the long runs do not end the queue.
 queue=()
-declare -A benches
+declare -A bench_tests bench_index
 for row in "${rows[@]}"; do
   read -r index known name sim top file_list _ <<<"$row"
-  if [[ -f $results/$index.args && $sim == verilator && -z ${benches[$top $file_list]:-} ]]; then
-    benches[$top $file_list]=1
+  [[ -f $results/$index.args && $sim == verilator ]] || continue
+  bench_tests[$top $file_list]=$((${bench_tests[$top $file_list]:-0} + 1))
+  if [[ -z ${bench_index[$top $file_list]:-} ]]; then
+    bench_index[$top $file_list]=$index
     printf '%s\0' --build "$top" "$file_list" >"$results/build.$index.args"
-    queue+=("build.$index")
   fi
 done
+for bench in "${!bench_index[@]}"; do
+  echo "${bench_tests[$bench]} ${bench_index[$bench]}"
+done | sort -k1,1nr -k2,2n >"$results/builds"
+while read -r _ index; do
+  queue+=("build.$index")
+done <"$results/builds"
 for group in "$sim2_name rand" "$sim2_name other" "verilator rand" "verilator other"; do
   for row in "${rows[@]}"; do
     read -r index known name sim _ <<<"$row"
