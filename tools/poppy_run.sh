@@ -24,7 +24,26 @@ trap 'rm -f "$status"' EXIT
 stop=()
 [[ -n ${LHN_STOP_AT_ERROR:-} ]] && stop=(--stop-after-errors 1)
 
-poppy sim --timescale 1ns/1ps -f "$file_list" --top "$top" --seed "$seed" --threads 1 \
+# Each run is pinned to a core of its own, found through a lock per core that
+# every run on the machine shares. With a second core free, the simulator's
+# helper thread keeps it busy, which nearly doubles the CPU time of a run and
+# does not shorten it. When every core is held, the run is not pinned.
+pin=()
+for cpu in $(taskset -pc $$ | awk -F': ' '{
+    n = split($2, ranges, ",")
+    for (i = 1; i <= n; i++) {
+      m = split(ranges[i], bounds, "-")
+      for (c = bounds[1]; c <= bounds[m]; c++) print c
+    } }'); do
+  exec {core_lock}>"${TMPDIR:-/tmp}/lhn_core_$cpu.lock"
+  if flock -n "$core_lock"; then
+    pin=(taskset -c "$cpu")
+    break
+  fi
+  exec {core_lock}>&-
+done
+
+"${pin[@]}" poppy sim --timescale 1ns/1ps -f "$file_list" --top "$top" --seed "$seed" --threads 1 \
   --build-threads 1 "${cache[@]}" "${stop[@]}" --status "$status" "$@"
 code=$?
 
