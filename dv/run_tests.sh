@@ -31,10 +31,9 @@ export LHN_SIM2_CACHE=$build_root/$sim2_name/cache
 # are arguments of a call that suspends, which aborts the class testbenches
 # with "free(): invalid pointer", so the generated C++ is built with gcc 14.
 # Loops of more than 32 iterations stay loops, which cuts the C++ of the
-# top-level bench by a third. Its files are compiled one by one rather than
-# in one group per job, so that no single compile takes the whole build's time.
+# top-level bench by a third.
 verilator_flags=(--binary --timing --assert -Wall --x-assign unique --x-initial unique
-  --unroll-count 32 -j 2 --output-groups 0 rtl/lint/lhn.vlt ${LHN_VERILATOR_EXTRA:-})
+  --unroll-count 32 -j 2 rtl/lint/lhn.vlt ${LHN_VERILATOR_EXTRA:-})
 
 # With LHN_COVERAGE set, the benches are built for line, branch and cover
 # property coverage in a tree of their own, and every run writes its data
@@ -45,6 +44,12 @@ verilator_flags=(--binary --timing --assert -Wall --x-assign unique --x-initial 
 # in every cycle. It runs 5 to 20 times faster, but doubles the compile time
 # of a large bench, which the short tests of the others do not pay back.
 optimized_benches=${LHN_OPTIMIZED_BENCHES:-tb_top tb_trkpipe tb_io_port tb_age_arb tb_fabric tb_tracker}
+
+# The C++ files of a bench are compiled one by one, because grouped files of
+# design code compile slower at both levels. The bench of testbench classes
+# alone is compiled in two groups instead, since its hundred small files took
+# four times the CPU time one by one.
+grouped_benches=${LHN_GROUPED_BENCHES:-tb_env_selftest}
 
 # Every bench compiles the same Verilator run-time library, about 20 s of CPU
 # time at -O1, so the compiles go through a cache of the tree where present
@@ -63,7 +68,7 @@ fail_pattern='%Error|(^|[^[:alnum:]_])(Error|ERROR|FATAL|Fatal)([^[:alnum:]_]|$)
 # Builds a Verilator bench once, under a lock, for every test that shares it.
 # Sets build_dir, or build_error to the log of a failed build.
 verilator_build() {
-  local top=$1 file_list=$2 lock opt
+  local top=$1 file_list=$2 lock opt groups
   build_dir=$build_root/verilator/$top.$(basename "$file_list" .f)
   build_error=
   mkdir -p "$build_dir"
@@ -72,7 +77,9 @@ verilator_build() {
   if [[ ! -f $build_dir/built && ! -f $build_dir/failed ]]; then
     opt=-O0
     [[ " $optimized_benches " == *" $top "* ]] && opt=-O1
-    if timeout "$compile_limit" verilator "${verilator_flags[@]}" -f "$file_list" \
+    groups=0
+    [[ " $grouped_benches " == *" $top "* ]] && groups=2
+    if timeout "$compile_limit" verilator "${verilator_flags[@]}" --output-groups "$groups" -f "$file_list" \
       -MAKEFLAGS "CXX=g++-14 OBJCACHE=$objcache OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
       --top-module "$top" -Mdir "$build_dir" -o "V$top" >"$build_dir/compile.log" 2>&1 </dev/null; then
       touch "$build_dir/built"
