@@ -665,10 +665,12 @@ CI and test time
 
 CI runs ``.ci/run`` on a clean clone, as root, with an empty home directory
 and no input. It installs the packages it uses, then runs ``make lint``,
-``make test``, ``make elab``, ``make formal`` and ``make mutants`` in turn,
-and fails when any of them fails. Its output ends with the test count of ``make test``
-(``N passed, N failed``). A test marked ``known`` in its test list is reported
-with its result but does not fail CI.
+``make test`` with coverage, ``make coverage``, ``make elab``, ``make formal``
+and ``make mutants`` in turn, and fails when any of them fails. It prints the
+wall-clock and CPU time of every step, and its output ends with the test count
+of ``make test`` (``N passed, N failed``). A test marked ``known`` in its test
+list is reported with its result but does not fail CI. ``make lint`` runs
+Verilator and slang on every lint top at once and prints their logs in order.
 
 Test runs
 ---------
@@ -676,13 +678,30 @@ Test runs
 ``make test`` runs every test of every test list in both simulators, as many
 at once as ``nproc`` gives but at most one per 4 GB of memory, because a
 top-level run in the second simulator can take over 4 GB. Each testbench is
-built once per simulator and shared by all its tests. Verilator builds a bench under a lock before its
-first run, and the second simulator keeps each compiled bench in a cache under
-``build/sim``. The Verilator builds are queued first, the runs in the second
-simulator next and the Verilator runs last, each group with the random tests
-ahead, so that no run waits for its build and no long run ends the queue. A
-build has a wall-clock limit of 1,800 s and a run one of 900 s, and the report
-gives the wall-clock and CPU time of every run.
+built once per simulator and shared by all its tests. Verilator builds a bench
+under a lock before its first run, and the second simulator keeps each
+compiled bench in a cache under ``build/sim``. The Verilator builds are queued
+first, the bench with the most tests ahead because the top-level bench takes
+the longest to build. The runs in the second simulator come next and the
+Verilator runs last, each group with the random tests ahead, so that no run
+waits for its build and no long run ends the queue. A build has a wall-clock
+limit of 1,800 s and a run one of 900 s, and the report gives the wall-clock
+and CPU time of every run.
+
+Each run in the second simulator is pinned to a core that no other such run
+on the machine holds, and runs unpinned when every core is held. Unpinned,
+its helper thread keeps a second core busy without shortening the run: a
+top-level test took 22 s of CPU time pinned, 39 s with idle cores beside it
+and 58 s in a 2-core CI run, in about the same wall-clock time.
+
+With ``LHN_COVERAGE`` set, which CI does for the test stage, the Verilator
+benches are built with line, branch and cover property coverage in
+``build/coverage/sim``, and each Verilator run writes its data beside its log
+(``build/coverage/sim/verilator/<test>.log.dat``). ``make coverage`` then
+reads that stage's log and data and runs nothing again. The testbenches, the
+bound checkers and the memory models are not instrumented for lines and
+branches (``dv/coverage.vlt``), because they are not counted, but the cover
+properties of the checkers are collected.
 
 The Verilator build options are given in the following table.
 
@@ -698,13 +717,21 @@ The Verilator build options are given in the following table.
    * - ``--unroll-count 32``
      - Loops over the 64 tracker entries stay loops, which cuts the generated
        C++ of the top-level bench from 152 MB to 99 MB.
-   * - ``--output-groups 0``
+   * - ``--output-groups 0``, and 2 for the environment self-test bench
      - The C++ files are compiled one by one rather than in one group per
-       build job, so that no single compile holds up the build.
-   * - C++ ``-O1`` for the code of the top-level bench that runs in every
-       cycle, ``-O0`` for the rest and for the unit benches
-     - ``-O1`` compiles in about 2.5 times the time of ``-O0`` and pays back
-       on the long top-level runs. The unit tests run for seconds.
+       build job, so that no single compile holds up the build. Four groups
+       took more CPU time on the fabric bench, at ``-O0`` and at ``-O1``. The
+       self-test bench holds only testbench classes in about a hundred small
+       files, which took 212 s of CPU time one by one and 57 s in two groups.
+   * - C++ ``-O1`` for the code run in every cycle of the top-level bench and
+       of the unit benches of the tracker pipeline, I/O port, age arbiter,
+       fabric and tracker, ``-O0`` for the rest
+     - These benches run tests for minutes at ``-O0`` and 5 to 20 times
+       faster at ``-O1``, which doubles the compile time of a large bench.
+       The tests of the other unit benches run for seconds.
+   * - Verilator run-time library at ``-O1``, compiled through ccache
+     - Every bench compiles the same library, about 20 s of CPU time, so
+       all benches after the first take it from the cache of the tree.
    * - gcc 14
      - gcc 12 destroys the temporaries of a conditional expression twice when
        they are arguments of a call that suspends, which aborts class-based
@@ -712,10 +739,15 @@ The Verilator build options are given in the following table.
 
 Most of the generated C++ of the top-level bench is the tracker entry, because
 Verilator emits separate code for each of its 256 instances. Building the
-slice once as a hierarchical block would avoid that, but Verilator refuses a
-hierarchical block with timing, which the bound checkers' sequences need.
-The options ``--x-assign fast``, ``--x-initial fast`` and ``-fno-inline`` were
-tried and change the size by about a tenth or less.
+slice and the requester port once each as hierarchical blocks would avoid
+that, but Verilator 5.052 refuses it. A hierarchical block is built from every
+file of the bench, the testbench package included, and Verilator builds no
+block from files that hold delays (``--lib-create with --timing and
+delays``). The requester port's unit bench, whose files hold no delays, built
+and passed with the port as a hierarchical block, with the same coverage
+points as the flat build. The options ``--x-assign fast``, ``--x-initial
+fast`` and ``-fno-inline`` were tried and change the size by about a tenth or
+less.
 
 In two-state simulation an asynchronous reset acts on its edge alone. The
 reset synchronizer's last flop can start low from its random value, and the
@@ -763,53 +795,98 @@ sources and runs the row's unit test there, as many rows at once as ``nproc``
 gives. The mutant tests run in the second simulator, which builds a unit bench
 in a few seconds where Verilator takes about half a minute, and each of these
 tests passes there on the unmutated design. A test failure is a kill, the
-cycle watchdog included. A build error, a wall-clock time-out (300 s) or a
-missing result is no kill and fails CI. The waivers are counted once over the
+cycle watchdog included. Since any error kills a mutant, its run ends at the
+first error rather than logging every later one until the watchdog. A build
+error, a wall-clock time-out (300 s) or a missing result is no kill and fails
+CI. The waivers are counted once over the
 whole table, and more than two fail CI.
 
 Measured time
 -------------
 
 CI aims at ten minutes, and on a machine of 2 cores ``.ci/run`` must finish
-within 30 minutes. The complete ``.ci/run`` was started on a clean clone
-under ``taskset -c 0,1`` (2 cores), but the machine was shared and loaded,
-with a load average of 27 to 80 on its 8 cores, so that each process got a
-fraction of a core. In that run the Verilator build of the top-level bench at
-``-O1`` reached its limit of 1,800 s with 52 of its 176 C++ files compiled,
-so every top-level Verilator run of it was reported as a build error, and
-the run was stopped during ``make test``. The 30-minute limit is therefore
-not yet shown to be met. The times and CPU times that were measured on the
-loaded machine are given in the following table.
+within 30 minutes. The complete ``.ci/run`` as it was before the options above
+(no coverage, unit benches at ``-O0``, no cache, unpinned runs in the second
+simulator, full mutant runs) was run on a clean clone under ``taskset -c 0,1``
+while other work loaded the remaining six cores. It passed in 3,300 s, of
+which ``make lint`` took 100 s, ``make test`` 3,058 s, ``make mutants`` 134 s
+and ``make elab`` and ``make formal`` 8 s together. The top-level Verilator
+build took 1,033 s of wall-clock time. The CPU time of its runs is given in
+the following table.
+
+==========================  =====  ========
+Runs                        Tests  CPU time
+==========================  =====  ========
+Second simulator, top level    73   1,646 s
+Second simulator, units        67     323 s
+Verilator, top level           73     559 s
+Verilator, units               67   1,048 s
+==========================  =====  ========
+
+The changes were measured one job at a time on the shared machine, and their
+CPU times are given in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 52 24 24
 
-   * - Step
-     - Wall-clock time
-     - CPU time
-   * - ``make lint``, 2 cores
-     - 210 s
-     - not measured
-   * - Verilator build of the top-level bench, C++ ``-O0``, 2 jobs
-     - 16 min
-     - 268 s
-   * - One 2.5 MB file of that C++, at ``-O0`` and at ``-O1``
-     - not measured
-     - 7.3 s and 18.6 s
-   * - lat_slc_hit in Verilator, C++ ``-O0``
-     - 222 s
-     - 35 s
-   * - The 12 random tests in the second simulator, one thread each
-     - 69 to 212 s each
-     - 414 s in all
-   * - ``make mutants``, 2 jobs
-     - 7.5 min
-     - 158 s in the test runs
+   * - Job
+     - Before
+     - After
+   * - I/O port unit bench, build at ``-O0`` and ``-O1``
+     - 124 s
+     - 215 s
+   * - io_port and io_port_reset, at ``-O0`` and ``-O1``
+     - 154 s
+     - 20 s
+   * - Tracker pipeline unit bench, build
+     - 29 s
+     - 42 s
+   * - trkpipe_mixed_b and trkpipe_same_set
+     - 143 s
+     - 8 s
+   * - Age arbiter unit bench, build
+     - 12 s
+     - 18 s
+   * - age_arb
+     - 73 s
+     - 3 s
+   * - Fabric unit bench, build
+     - 121 s
+     - 232 s
+   * - fabric_mixed
+     - 55 s
+     - 5 s
+   * - Tracker pipeline bench with coverage, build without and with the
+       run-time library in the cache
+     - 58 s
+     - 42 s
+   * - Verilator top-level runs, without and with coverage of every file
+     - 527 s
+     - 791 s
+   * - dt_atomics in the second simulator, unpinned in the 2-core CI run and
+       pinned
+     - 58 s
+     - 22 s
+   * - The 30 mutant test runs, in full in the 2-core CI run and ending at
+       the first error
+     - 253 s
+     - 32 s
+   * - ``make lint``, in turn and in parallel (wall-clock time)
+     - 100 s
+     - 134 s
 
-From these CPU times, ``make test`` is estimated at about 2,800 s of CPU
-time, about 23 minutes on 2 idle cores, and the whole of ``.ci/run`` at
-about 26 minutes. The estimate counts the top-level Verilator build at
-``-O1`` as 460 s, the 14 unit Verilator builds as 380 s, the runs in the
-second simulator as 1,150 s and the Verilator runs as 750 s. The speed of the
-top-level bench built at ``-O1`` was not measured.
+The ``make lint`` figures come from different loads, and its wall-clock time
+is that of the Verilator lint of ``lhn_top`` alone once both tools run at
+once. The run without coverage of the top-level tests is the 2-core run above
+and the run with coverage was made by ``make coverage`` on the loaded machine.
+
+From these figures, ``.ci/run`` with coverage in its test stage is estimated at
+about 4,900 s of CPU time, about 41 minutes on 2 idle cores, so the 30-minute
+limit is not yet met. The estimate counts the top-level Verilator build with
+coverage as 1,250 s, the 22 unit Verilator builds as 1,300 s, the pinned runs
+in the second simulator as 1,200 s, the Verilator runs as 930 s, lint as
+135 s and coverage, elaboration, formal and mutants as 110 s. Builds end after
+about 1,300 s, well before the runs, so the critical path is the CPU time
+itself. The top-level Verilator build with coverage and ccache has not been
+measured on its own, nor has the complete ``.ci/run`` with these changes.
