@@ -46,24 +46,15 @@ endef
 # CI targets
 # -----------------------------------------------------------------------------
 
-# The Verilator and slang runs of every entry go in parallel, and their logs
-# are printed in order once all have ended
 lint:
-	@status=0; mkdir -p $(BUILD)/lint; \
+	@status=0; \
 	if [[ -z "$(strip $(LINT_TOPS))" ]]; then echo "lint: LINT_TOPS is empty"; exit 1; fi; \
-	runs=(); \
 	for entry in $(LINT_TOPS); do \
 	  $(split_entry); \
-	  verilator $(VERILATOR_LINT_FLAGS) "$${list_args[@]}" --top-module $$top \
-	    >$(BUILD)/lint/$$top.verilator.log 2>&1 </dev/null & runs+=("$$! $$top verilator"); \
-	  slang $(SLANG_FLAGS) --top $$top "$${list_args[@]}" \
-	    >$(BUILD)/lint/$$top.slang.log 2>&1 </dev/null & runs+=("$$! $$top slang"); \
-	done; \
-	for run in "$${runs[@]}"; do \
-	  read -r pid top tool <<<"$$run"; \
-	  wait $$pid || status=1; \
-	  echo "lint $$top: $$tool"; \
-	  cat $(BUILD)/lint/$$top.$$tool.log; \
+	  echo "lint $$top: verilator"; \
+	  verilator $(VERILATOR_LINT_FLAGS) "$${list_args[@]}" --top-module $$top || status=1; \
+	  echo "lint $$top: slang"; \
+	  slang $(SLANG_FLAGS) --top $$top "$${list_args[@]}" || status=1; \
 	done; \
 	if [[ $$status -ne 0 ]]; then echo "lint: FAILED"; else echo "lint: clean"; fi; \
 	exit $$status
