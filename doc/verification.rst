@@ -669,8 +669,7 @@ and no input. It installs the packages it uses, then runs ``make lint``,
 and ``make mutants`` in turn, and fails when any of them fails. It prints the
 wall-clock and CPU time of every step, and its output ends with the test count
 of ``make test`` (``N passed, N failed``). A test marked ``known`` in its test
-list is reported with its result but does not fail CI. ``make lint`` runs
-Verilator and slang on every lint top at once and prints their logs in order.
+list is reported with its result but does not fail CI.
 
 Test runs
 ---------
@@ -814,14 +813,14 @@ and ``make elab`` and ``make formal`` 8 s together. The top-level Verilator
 build took 1,033 s of wall-clock time. The CPU time of its runs is given in
 the following table.
 
-==========================  =====  ========
-Runs                        Tests  CPU time
-==========================  =====  ========
-Second simulator, top level    73   1,646 s
-Second simulator, units        67     323 s
-Verilator, top level           73     559 s
-Verilator, units               67   1,048 s
-==========================  =====  ========
+============================  =====  ========
+Runs                          Tests  CPU time
+============================  =====  ========
+Second simulator, top level      73   1,646 s
+Second simulator, units          67     323 s
+Verilator, top level             73     559 s
+Verilator, units                 67   1,048 s
+============================  =====  ========
 
 The changes were measured one job at a time on the shared machine, and their
 CPU times are given in the following table.
@@ -861,7 +860,8 @@ CPU times are given in the following table.
        run-time library in the cache
      - 58 s
      - 42 s
-   * - Verilator top-level runs, without and with coverage of every file
+   * - The 73 top-level Verilator runs, without and with coverage of every
+       file
      - 527 s
      - 791 s
    * - dt_atomics in the second simulator, unpinned in the 2-core CI run and
@@ -872,21 +872,29 @@ CPU times are given in the following table.
        the first error
      - 253 s
      - 32 s
-   * - ``make lint``, in turn and in parallel (wall-clock time)
-     - 100 s
-     - 134 s
 
-The ``make lint`` figures come from different loads, and its wall-clock time
-is that of the Verilator lint of ``lhn_top`` alone once both tools run at
-once. The run without coverage of the top-level tests is the 2-core run above
-and the run with coverage was made by ``make coverage`` on the loaded machine.
+The top-level runs without coverage are the lower of the 2-core run above and
+an 8-core run, and those with coverage come from ``make coverage`` on the
+loaded machine.
+``make lint`` is left as it was, because its Verilator lint of ``lhn_top``
+takes 106 s of CPU time and slang less than a second, so that running them at
+once gains nothing.
 
 From these figures, ``.ci/run`` with coverage in its test stage is estimated at
-about 4,900 s of CPU time, about 41 minutes on 2 idle cores, so the 30-minute
-limit is not yet met. The estimate counts the top-level Verilator build with
-coverage as 1,250 s, the 22 unit Verilator builds as 1,300 s, the pinned runs
-in the second simulator as 1,200 s, the Verilator runs as 930 s, lint as
-135 s and coverage, elaboration, formal and mutants as 110 s. Builds end after
-about 1,300 s, well before the runs, so the critical path is the CPU time
-itself. The top-level Verilator build with coverage and ccache has not been
-measured on its own, nor has the complete ``.ci/run`` with these changes.
+about 4,700 s of CPU time, about 39 minutes on 2 idle cores, so the 30-minute
+limit is not yet met. The estimate is given in the following table.
+
+==========================================  ========  =========================
+Step                                        CPU time  Basis
+==========================================  ========  =========================
+Top-level Verilator build, coverage         1,250 s   estimated from wall time
+22 unit Verilator builds, coverage          1,100 s   single builds above
+Runs in the second simulator, pinned        1,200 s   wall time of unpinned runs
+Verilator runs, coverage                      930 s   runs above
+Lint                                          106 s   measured
+Coverage, elaboration, formal, mutants        215 s   partly measured
+==========================================  ========  =========================
+
+The builds end after about 1,200 s, well before the runs, so the critical path
+is the CPU time itself. Neither the top-level Verilator build with coverage
+nor the complete ``.ci/run`` with these changes has been measured.
