@@ -52,11 +52,13 @@ optimized_benches=${LHN_OPTIMIZED_BENCHES:-tb_top tb_trkpipe tb_io_port tb_age_a
 grouped_benches=${LHN_GROUPED_BENCHES:-tb_env_selftest}
 
 # Every bench compiles the same Verilator run-time library, about 20 s of CPU
-# time at -O1, so the compiles go through a cache of the tree where present
+# time at -O1, so the compiles go through a cache of the tree where present.
+# The cache takes each file's headers from the compiler's dependency output,
+# so that a miss does not run the preprocessor first.
 objcache=
 if command -v ccache >/dev/null 2>&1; then
   objcache=ccache
-  export CCACHE_DIR=$build_root/ccache
+  export CCACHE_DIR=$build_root/ccache CCACHE_DEPEND=1
 fi
 
 fail_pattern='%Error|(^|[^[:alnum:]_])(Error|ERROR|FATAL|Fatal)([^[:alnum:]_]|$)|[Aa]ssertion fail'
