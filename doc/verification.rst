@@ -864,6 +864,13 @@ CPU times are given in the following table.
        file
      - 527 s
      - 791 s
+   * - Seven random top-level Verilator runs, with coverage of every file and
+       of the design alone
+     - 147 s
+     - 91 s
+   * - Top-level Verilator build, coverage of the design alone, 2 jobs
+     - not measured
+     - 1,141 s
    * - dt_atomics in the second simulator, unpinned in the 2-core CI run and
        pinned
      - 58 s
@@ -874,8 +881,11 @@ CPU times are given in the following table.
      - 32 s
 
 The top-level runs without coverage are the lower of the 2-core run above and
-an 8-core run, and those with coverage come from ``make coverage`` on the
-loaded machine.
+an 8-core run, and those with coverage of every file come from ``make
+coverage`` on the loaded machine. The same seven random tests took 67 s
+without coverage, so coverage of the design alone adds about a third to a
+top-level run. The top-level build took 614 s of wall-clock time with 2 jobs
+and generated 163 MB of C++.
 ``make lint`` is left as it was, because its Verilator lint of ``lhn_top``
 takes 106 s of CPU time and slang less than a second, so that running them at
 once gains nothing.
@@ -887,14 +897,14 @@ limit is not yet met. The estimate is given in the following table.
 ==========================================  ========  =========================
 Step                                        CPU time  Basis
 ==========================================  ========  =========================
-Top-level Verilator build, coverage         1,250 s   estimated from wall time
+Top-level Verilator build, coverage         1,141 s   measured
 22 unit Verilator builds, coverage          1,100 s   single builds above
 Runs in the second simulator, pinned        1,200 s   wall time of unpinned runs
-Verilator runs, coverage                      930 s   runs above
+Verilator runs, coverage                      920 s   runs above
 Lint                                          106 s   measured
 Coverage, elaboration, formal, mutants        215 s   partly measured
 ==========================================  ========  =========================
 
-The builds end after about 1,200 s, well before the runs, so the critical path
-is the CPU time itself. Neither the top-level Verilator build with coverage
-nor the complete ``.ci/run`` with these changes has been measured.
+The builds end after about 1,150 s, well before the runs, so the critical path
+is the CPU time itself. The complete ``.ci/run`` with these changes has not
+been measured.
