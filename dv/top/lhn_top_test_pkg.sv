@@ -277,6 +277,18 @@ package lhn_top_test_pkg;
           cfg.snp_delay_max   = 0;
           cfg.cache_lines     = 4;
         end
+        "rand_slow_writes": begin
+          cfg.footprint         = FP_LARGE;
+          cfg.footprint_lines   = 2048;
+          cfg.cache_lines       = 64;
+          cfg.max_outstanding   = 32;
+          cfg.issue_pct         = 60;
+          cfg.weight[ACT_EVICT] = 30;
+          cfg.weight[ACT_STORE] = 30;
+          cfg.mem_write_lat_min = 350;
+          cfg.mem_write_lat_max = 400;
+          cfg.set_backpressure(90);
+        end
         "dr9_wb_reorder": begin
           cfg.mem_write_lat_min = 2;
           cfg.mem_write_lat_max = 300;
@@ -317,8 +329,11 @@ package lhn_top_test_pkg;
         "dt_evictions":           dt_evictions();
         "dt_writes":              dt_writes();
         "dt_atomics":             dt_atomics();
+        "dt_slc_cells":           dt_slc_cells();
         "dt_read_once":           dt_read_once();
         "dt_binv":                dt_binv();
+        "dt_binv_pool":           dt_binv_pool(20);
+        "dt_binv_pool_slow":      dt_binv_pool(100);
         "dt_maint":               dt_maint();
         "dt_failed":              dt_failed();
         "cc_racing_upgrades":     cc_racing_upgrades();
@@ -356,9 +371,15 @@ package lhn_top_test_pkg;
         "perr_message":           perr_message();
         "perr_slice":             perr_slice();
         "perr_io_burst":          perr_io_burst();
+        "perr_fwd_unique_no_data": perr_fwd_unique_no_data();
+        "perr_once_no_data":      perr_once_no_data();
         "reg_reset_access":       reg_reset_access();
         "reg_maint":              reg_maint();
+        "reg_access_types":       reg_access_types();
+        "reg_capture_clear":      reg_capture_clear();
+        "reg_maint_before_init":  reg_maint_before_init();
         "io_bursts":              io_bursts();
+        "io_page_burst":          io_page_burst();
         "io_ordering":            io_ordering();
         "io_outstanding":         io_outstanding();
         "io_errors":              io_errors();
@@ -366,7 +387,7 @@ package lhn_top_test_pkg;
         "rst_mid_traffic":        rst_mid_traffic();
         "rst_during_init":        rst_during_init();
         "rand_coherence", "rand_one_line", "rand_large", "rand_same_set", "rand_backpressure",
-        "rand_tracker_full", "rand_io_mix", "rand_atomics":
+        "rand_tracker_full", "rand_io_mix", "rand_atomics", "rand_slow_writes":
                                   random_run();
         "rand_errors":            rand_errors();
         "rand_maint":             rand_maint();
@@ -376,6 +397,12 @@ package lhn_top_test_pkg;
         "bw_slc_hit":             bw_slc_hit();
         "fair_one_line":          fair(1'b0, 1'b0);
         "fair_one_line_atomic":   fair(1'b1, 1'b0);
+        "err_mem_read_beat0_atomic":  err_mem_read_atomic(2'b01);
+        "err_mem_read_beat1_atomic":  err_mem_read_atomic(2'b10);
+        "err_mem_read_one_beat_read": err_mem_read_one_beat_read();
+        "err_mem_read_one_beat_write": err_mem_read_one_beat_write();
+        "err_atomic_poisoned_operand": err_atomic_poisoned_operand();
+        "dt_read_once_reuse":     dt_read_once_reuse();
         default: begin
           fail($sformatf("no test named %0s", test));
           $fatal(1, "unknown test");
@@ -776,6 +803,20 @@ package lhn_top_test_pkg;
       atomic_case("A2", "S", ATOMIC_CAS, ATOMIC_SIZE_32, 1'b0);
     endtask
 
+    // Rows A1 and O1 on a clean SLC copy, and O1 on SLC copies under sharers
+    task dt_slc_cells();
+      string states[4] = '{"SLC_CLEAN", "SLC_DIRTY", "S_SLC_CLEAN", "S_SLC_DIRTY"};
+      atomic_case("A1", "SLC_CLEAN", ATOMIC_ADD, ATOMIC_SIZE_64, 1'b0);
+      atomic_case("A1", "SLC_CLEAN", ATOMIC_CAS, ATOMIC_SIZE_32, 1'b1);
+      foreach (states[k]) begin
+        lhn_laddr_t line;
+        line = fresh_line();
+        setup(line, states[k]);
+        io_line(1'b0, line, k);
+        release_line(line);
+      end
+    endtask
+
     // -------------------------------------------------------------------------
     // I/O port helpers
     // -------------------------------------------------------------------------
@@ -800,6 +841,67 @@ package lhn_top_test_pkg;
       end
     endtask
 
+    // A READ_ONCE whose data array read waits behind stalled DAT out beats,
+    // while a new request can take a freed entry at once. The corrected error
+    // in its line must be captured with the READ_ONCE's own address, port and
+    // opcode.
+    task dt_read_once_reuse();
+      lhn_laddr_t   line;
+      lhn_laddr_t   other;
+      lhn_laddr_t   fillers[12];
+      lhn_rn_op     filler_ops[12];
+      lhn_rn_op     other_op;
+      lhn_io_burst  b;
+      lhn_capture_t exp;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      int unsigned  low_max;
+      cls   = int'(ERR_DATA_CORR);
+      line  = lhn_make_line(3, {4'h1, 10'h0A5}, 28'h0E00);
+      other = lhn_make_line(3, {4'h1, 10'h0B6}, 28'h0E01);
+      foreach (fillers[k]) fillers[k] = lhn_make_line(3, {4'h2, 10'(10'h040 + k * 9)}, 28'(28'h0E10 + k));
+      expect_no_error(cls);
+      write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
+
+      // Clean SLC copies for the stalled reads, and the line with its error
+      foreach (fillers[k]) setup(fillers[k], "SLC_CLEAN");
+      do_op(1, OP_RD_UNIQUE, line);
+      store(1, line);
+      inject(2, 1'b0, 3);
+      do_op(1, OP_WB_DIRTY, line);
+      expect_injected();
+
+      // DAT out stalls at every requester. The SLC hits of two ports fill their
+      // port and fabric buffers, the slice's fabric queue, its data out merge
+      // and the data array's output FIFO, so the next direct read waits in its
+      // bank queue.
+      low_max               = cfg.ready_low_max;
+      cfg.ready_low_max     = 100000;
+      cfg.dat_ready_pct     = 0;
+      foreach (fillers[k]) filler_ops[k] = env.rn[1 + k % 2].issue(OP_RD_SHARED, fillers[k]);
+      env.wait_cycles(150);
+      b = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, 3);
+      env.io.submit(b);
+      env.wait_cycles(80);
+      other_op = env.rn[5].issue(OP_RD_SHARED, other);
+      env.wait_cycles(150);
+      check(!b.done, "the READ_ONCE finished while DAT out was stalled");
+      cfg.dat_ready_pct = 100;
+      cfg.ready_low_max = low_max;
+
+      foreach (filler_ops[k]) env.wait_op(filler_ops[k]);
+      env.wait_op(other_op);
+      env.wait_burst(b);
+      exp = capture_of(longint'(lhn_addr_of(line)), 3, int'(line[9:0]), 1'b1, 16, int'(OP_READ_ONCE),
+                       -1, 8);
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+      foreach (fillers[k]) release_line(fillers[k]);
+      release_line(other);
+      release_line(line);
+    endtask
+
     // -------------------------------------------------------------------------
     // Back-invalidation
     // -------------------------------------------------------------------------
@@ -808,6 +910,29 @@ package lhn_top_test_pkg;
     function lhn_laddr_t sf_set_line(int slice, bit [10:0] set, int k);
       return lhn_make_line(slice, {3'(k), set}, 28'(k >> 1) + 28'h0300);
     endfunction
+
+    // Back-invalidations of six full SF sets at once, with snoop answers held
+    // back, so that every back-invalidation entry is busy
+    task dt_binv_pool(int hold);
+      lhn_rn_op ops[$];
+      int       prior;
+      for (int set = 0; set < 6; set++) begin
+        for (int i = 0; i < SF_WAYS; i++) begin
+          do_op(i, OP_RD_SHARED, sf_set_line(1, 11'h1A0 + 11'(set), i));
+        end
+      end
+      prior = hits("B3");
+      foreach (env.rn[p]) env.rn[p].snoop_hold = hold;
+      for (int set = 0; set < 6; set++) begin
+        ops.push_back(env.rn[set].issue(OP_RD_SHARED, sf_set_line(1, 11'h1A0 + 11'(set), SF_WAYS)));
+      end
+      foreach (ops[k]) env.wait_op(ops[k]);
+      foreach (env.rn[p]) env.rn[p].snoop_hold = 0;
+      check(hits("B3") >= prior + 6, $sformatf("%0d back-invalidations of six full SF sets",
+                                               hits("B3") - prior));
+      foreach (env.rn[p]) env.rn[p].evict_all();
+      env.quiesce();
+    endtask
 
     task dt_binv();
       string states[3] = '{"S", "O", "UE"};
@@ -2321,6 +2446,46 @@ package lhn_top_test_pkg;
                       before_count, after_count, reader_before, reader_after));
     endtask
 
+    // FWD_UNIQUE answered without data, which perr_slice leaves out
+    task perr_fwd_unique_no_data();
+      lhn_laddr_t line;
+      lhn_rn_op   o;
+      bit [31:0]  before_count;
+      bit [31:0]  after_count;
+      line = fresh_line();
+      setup(line, "UM");
+      read_counter(proto_count(1), before_count);
+      env.rn[1].snoop_no_data = 1'b1;
+      o = env.rn[4].issue(OP_RD_UNIQUE, line);
+      o.expect_error = 1'b1;
+      env.wait_op(o);
+      env.rn[1].snoop_no_data = 1'b0;
+      check(o.got_error, "FWD_UNIQUE without data was not answered RSPO_ERROR");
+      read_counter(proto_count(1), after_count);
+      check(after_count == before_count + 1, $sformatf("FWD_UNIQUE without data: PROTO_COUNT[1] %0d -> %0d",
+                                                       before_count, after_count));
+    endtask
+
+    // ONCE of an I/O read answered without data, which perr_slice leaves out
+    task perr_once_no_data();
+      lhn_laddr_t  line;
+      lhn_io_burst b;
+      bit [31:0]   before_count;
+      bit [31:0]   after_count;
+      line = fresh_line();
+      setup(line, "UM");
+      read_counter(proto_count(1), before_count);
+      env.rn[1].snoop_no_data = 1'b1;
+      b = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, 3);
+      env.io.submit(b);
+      env.wait_burst(b);
+      env.rn[1].snoop_no_data = 1'b0;
+      check(b.slverr, "ONCE without data: the I/O read was not answered SLVERR");
+      read_counter(proto_count(1), after_count);
+      check(after_count == before_count + 1, $sformatf("ONCE without data: PROTO_COUNT[1] %0d -> %0d",
+                                                       before_count, after_count));
+    endtask
+
     task perr_io_burst();
       lhn_io_burst b;
       lhn_laddr_t  line;
@@ -2398,6 +2563,115 @@ package lhn_top_test_pkg;
       expect_reg(REG_ERR_STATUS, 32'(1) << 10);
     endtask
 
+    // Access types of the registers that the other register tests leave out
+    task reg_access_types();
+      lhn_req_t  req;
+      bit [31:0] data;
+      bit        err;
+
+      // Read-only registers ignore writes and answer without an error
+      env.apb_write(REG_BUILD, 32'hFFFF_FFFF, err);
+      check(!err, "write to BUILD answered with an error");
+      expect_reg(REG_BUILD, 32'h0040_1104);
+      env.apb_write(REG_INIT_STATUS, 32'h0, err);
+      check(!err, "write to INIT_STATUS answered with an error");
+      expect_reg(REG_INIT_STATUS, 32'h0000_000F);
+      env.apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF, err);
+      check(!err, "write to IRQ_STATUS answered with an error");
+      expect_reg(REG_IRQ_STATUS, 32'h0);
+      env.apb_write(REG_MAINT_STATUS, 32'hFFFF_FFFF, err);
+      check(!err, "write to MAINT_STATUS answered with an error");
+      expect_reg(REG_MAINT_STATUS, 32'h0);
+      env.apb_write(capture(int'(ERR_PROTOCOL), REG_CAPTURE_INFO), 32'hFFFF_FFFF, err);
+      check(!err, "write to CAPTURE_INFO answered with an error");
+      expect_reg(capture(int'(ERR_PROTOCOL), REG_CAPTURE_INFO), 32'h0);
+
+      // Maintenance registers keep their fields, and START reads 0
+      expect_reg(REG_MAINT_CTRL, 32'h0);
+      env.apb_write(REG_MAINT_CTRL, 32'h0000_0002, err);
+      expect_reg(REG_MAINT_CTRL, 32'h0000_0002);
+      env.apb_write(REG_MAINT_BASE_LO, 32'h1234_567F, err);
+      expect_reg(REG_MAINT_BASE_LO, 32'h1234_5640);
+      env.apb_write(REG_MAINT_BASE_HI, 32'h0000_BEEF, err);
+      expect_reg(REG_MAINT_BASE_HI, 32'h0000_BEEF);
+      env.apb_write(REG_MAINT_LIM_LO, 32'h2345_67C1, err);
+      expect_reg(REG_MAINT_LIM_LO, 32'h2345_67C0);
+      env.apb_write(REG_MAINT_LIM_HI, 32'h0000_CAFE, err);
+      expect_reg(REG_MAINT_LIM_HI, 32'h0000_CAFE);
+      env.apb_write(REG_MAINT_CTRL, 32'h0, err);
+      env.apb_write(REG_MAINT_BASE_LO, 32'h0, err);
+      env.apb_write(REG_MAINT_BASE_HI, 32'h0, err);
+      env.apb_write(REG_MAINT_LIM_LO, 32'h0, err);
+      env.apb_write(REG_MAINT_LIM_HI, 32'h0, err);
+      expect_reg(REG_MAINT_LIM_HI, 32'h0);
+
+      // Any write clears a protocol counter
+      req        = '0;
+      req.addr   = lhn_addr_of(fresh_line());
+      req.opcode = lhn_opcode_e'(4'hA);
+      req.txn_id = 6'd50;
+      bad_request(3, req, 'h01);
+      read_counter(proto_count(3), data);
+      check(data == 32'd1, $sformatf("PROTO_COUNT[3] is %0d after one error", data));
+      env.apb_write(proto_count(3), 32'h5A5A_5A5A, err);
+      check(!err, "write to PROTO_COUNT answered with an error");
+      expect_reg(proto_count(3), 32'h0);
+    endtask
+
+    // Clearing writes swept across the cycle of a protocol error, so that one
+    // falls in the event's cycle. The bit then stays set with the new capture.
+    task reg_capture_clear();
+      lhn_req_t  req;
+      lhn_rn_op  o;
+      bit [31:0] before_count;
+      bit [31:0] after_count;
+      bit [31:0] status;
+      bit [31:0] info;
+      bit        err;
+      int        kept;
+      int        cleared;
+      kept    = 0;
+      cleared = 0;
+      req        = '0;
+      req.addr   = lhn_addr_of(fresh_line());
+      req.opcode = lhn_opcode_e'(4'hB);
+      req.txn_id = 6'd51;
+      for (int delay = 0; delay < 48; delay++) begin
+        read_counter(proto_count(2), before_count);
+        o = env.rn[2].issue_raw(req, 1'b1);
+        env.wait_cycles(delay);
+        env.apb_write(REG_ERR_STATUS, 32'(1) << ERR_PROTOCOL, err);
+        env.wait_op(o);
+        check(o.got_error, $sformatf("delay %0d: no RSPO_ERROR", delay));
+        read_counter(proto_count(2), after_count);
+        check(after_count == before_count + 1, $sformatf("delay %0d: PROTO_COUNT[2] %0d -> %0d", delay,
+                                                         before_count, after_count));
+        env.apb_read(REG_ERR_STATUS, status, err);
+        if (status[ERR_PROTOCOL]) begin
+          kept++;
+          read_counter(capture(int'(ERR_PROTOCOL), REG_CAPTURE_INFO), info);
+          check(info[31] && info[7:0] == 8'h01, $sformatf("delay %0d: capture info %08h", delay, info));
+          env.apb_write(REG_ERR_STATUS, 32'(1) << ERR_PROTOCOL, err);
+        end else begin
+          cleared++;
+        end
+      end
+      check(kept > 0 && cleared > 0, $sformatf("the clearing writes did not cross the event: %0d kept, %0d cleared",
+                                               kept, cleared));
+    endtask
+
+    // START during initialization is refused, and no operation runs
+    task reg_maint_before_init();
+      bit err;
+      env.reset_dut(4);
+      env.apb_write(REG_MAINT_CTRL, 32'h0000_0010, err);
+      check(err, "START before initialization not refused");
+      env.wait_init();
+      expect_reg(REG_MAINT_STATUS, 32'h0);
+      expect_reg(REG_ERR_STATUS, 32'h0);
+      random_run();
+    endtask
+
     // -------------------------------------------------------------------------
     // I/O port
     // -------------------------------------------------------------------------
@@ -2432,6 +2706,26 @@ package lhn_top_test_pkg;
       env.io.random_on = 1'b1;
       env.wait_cycles(int'(cfg.run_cycles / 2));
       env.io.random_on = 1'b0;
+    endtask
+
+    // INCR bursts over one whole 4 KB page, 64 lines each
+    task io_page_burst();
+      lhn_io_burst       b;
+      bit [PA_WIDTH-1:0] page;
+      page = lhn_addr_of(fresh_line()) & ~PA_WIDTH'(12'hFFF);
+      b = env.io.make(1'b1, page, AXI_BURST_INCR, 5, 127, 2);
+      check(b.len == 8'd127, "the page write was cut at the page boundary");
+      env.io.submit(b);
+      env.wait_burst(b);
+      b = env.io.make(1'b0, page, AXI_BURST_INCR, 5, 127, 3);
+      env.io.submit(b);
+      env.wait_burst(b);
+      b = env.io.make(1'b1, page, AXI_BURST_INCR, 4, 255, 4, 1'b1);
+      env.io.submit(b);
+      env.wait_burst(b);
+      b = env.io.make(1'b0, page, AXI_BURST_INCR, 4, 255, 5);
+      env.io.submit(b);
+      env.wait_burst(b);
     endtask
 
     task io_ordering();
@@ -2702,6 +2996,155 @@ package lhn_top_test_pkg;
       if (background) env.random_traffic(1'b0);
       target(atomic ? "fair_one_line_atomic" : "fair_one_line", real'(inversions), 0.0, 1'b0);
       target(atomic ? "fair_one_line_atomic_retries" : "fair_one_line_retries", real'(most_retries), 1.0, 1'b0);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Memory reads failed on one beat, and poisoned atomic operands
+    // -------------------------------------------------------------------------
+
+    // A failed read is logged with the response of its failed beat
+    task expect_mem_read_error(lhn_laddr_t line, int port, lhn_opcode_e op, lhn_axi_resp_e resp);
+      lhn_capture_t exp;
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      int           cls;
+      cls = int'(ERR_MEM_READ);
+      exp = capture_of(longint'(lhn_addr_of(line)), slice_of_l(line), 0, 1'b0, port, int'(op), int'(resp));
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+    endtask
+
+    function bit [1:0] beat_of_offset(int offset);
+      return (offset < LINE_BYTES / BEATS_PER_LINE) ? 2'b01 : 2'b10;
+    endfunction
+
+    // Atomics on lines whose memory read fails on the given beat only, with
+    // the target word in the failed beat and in the other one
+    task err_mem_read_atomic(bit [1:0] beats);
+      lhn_rn_op         o;
+      lhn_laddr_t       line;
+      int               offsets[4] = '{8, 44, 40, 4};
+      lhn_atomic_op_e   aops[4]    = '{ATOMIC_ADD, ATOMIC_CAS, ATOMIC_SWAP, ATOMIC_UMAX};
+      lhn_atomic_size_e sizes[4]   = '{ATOMIC_SIZE_64, ATOMIC_SIZE_32, ATOMIC_SIZE_64, ATOMIC_SIZE_32};
+      lhn_axi_resp_e    resps[2]   = '{AXI_RESP_SLVERR, AXI_RESP_DECERR};
+      expect_no_error(int'(ERR_MEM_READ));
+      write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << int'(ERR_MEM_READ)));
+      foreach (offsets[k]) begin
+        line = fresh_line();
+        env.mem[slice_of_l(line)].fail_reads(line, 1, resps[k % 2], beats);
+        o = env.rn[4].issue_atomic(line, offsets[k], aops[k], sizes[k],
+                                   atomic_operand(line, offsets[k], aops[k], sizes[k], 1'b0));
+        env.wait_op(o);
+        check(o.old_err && o.old_poison,
+              $sformatf("atomic at offset %0d on a read failed on beats %02b returned resp_err %0b poison %0b",
+                        offsets[k], beats, o.old_err, o.old_poison));
+        expect_mem_read_error(line, 4, OP_ATOMIC, resps[k % 2]);
+
+        // Every word of the stored line is poisoned, whichever beat failed
+        run_op(5, OP_RD_SHARED, line, o);
+        check(o.rerr == 2'b00 && o.rpoison == 2'b11,
+              $sformatf("line of an atomic on a read failed on beats %02b read back with resp_err %02b poison %02b, expected poison on both beats",
+                        beats, o.rerr, o.rpoison));
+        release_line(line);
+      end
+    endtask
+
+    // Atomics whose operand beat is poisoned, over a clean line in several
+    // SF and SLC states, then a clean atomic on the poisoned word
+    task err_atomic_poisoned_operand();
+      lhn_rn_op         o;
+      lhn_laddr_t       line;
+      string            states[5]  = '{"I", "SLC_DIRTY", "S", "UM", "O"};
+      string            rows[5]    = '{"A1", "A1", "A2", "A4", "A3"};
+      int               offsets[5] = '{0, 40, 16, 60, 24};
+      lhn_atomic_op_e   aops[5]    = '{ATOMIC_ADD, ATOMIC_CAS, ATOMIC_SWAP, ATOMIC_XOR, ATOMIC_CAS};
+      lhn_atomic_size_e sizes[5]   = '{ATOMIC_SIZE_64, ATOMIC_SIZE_64, ATOMIC_SIZE_32, ATOMIC_SIZE_32, ATOMIC_SIZE_32};
+      bit               match[5]   = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1};
+      foreach (states[k]) begin
+        int prior;
+        line = fresh_line();
+        setup(line, states[k]);
+        prior = hits(rows[k]);
+        o = env.rn[4].issue_atomic(line, offsets[k], aops[k], sizes[k],
+                                   atomic_operand(line, offsets[k], aops[k], sizes[k], match[k]));
+        o.wpoison = 2'b01;
+        env.wait_op(o);
+        expect_row(rows[k], prior);
+        check(!o.old_err && o.old_poison,
+              $sformatf("atomic with a poisoned operand in state %0s returned resp_err %0b poison %0b, expected 0 1",
+                        states[k], o.old_err, o.old_poison));
+
+        // Only the beat that holds the target word reads back poisoned
+        run_op(5, OP_RD_SHARED, line, o);
+        check(o.rerr == 2'b00 && o.rpoison == beat_of_offset(offsets[k]),
+              $sformatf("line of an atomic with a poisoned operand at offset %0d read back with resp_err %02b poison %02b",
+                        offsets[k], o.rerr, o.rpoison));
+
+        // The poisoned word stays poisoned under a clean atomic
+        o = env.rn[6].issue_atomic(line, offsets[k], ATOMIC_ADD, sizes[k], 128'h1);
+        env.wait_op(o);
+        check(!o.old_err && o.old_poison,
+              $sformatf("atomic on a poisoned word returned resp_err %0b poison %0b, expected 0 1", o.old_err,
+                        o.old_poison));
+        run_op(7, OP_RD_SHARED, line, o);
+        check(o.rpoison == beat_of_offset(offsets[k]),
+              $sformatf("poisoned word read back with poison %02b after a clean atomic", o.rpoison));
+        release_line(line);
+      end
+    endtask
+
+    // Reads of lines whose memory read fails on one beat only, straight to
+    // the requester and through the line buffer
+    task err_mem_read_one_beat_read();
+      lhn_rn_op   o;
+      lhn_laddr_t line;
+      bit [1:0]   beats[2] = '{2'b01, 2'b10};
+      foreach (beats[k]) begin
+        line = fresh_line();
+        env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_DECERR, beats[k]);
+        run_op(4, OP_RD_SHARED, line, o);
+        check(o.rerr == 2'b11 && o.rpoison == 2'b11 && o.rstate == CS_I,
+              $sformatf("RD_SHARED on a read failed on beats %02b answered resp_err %02b poison %02b state %0s",
+                        beats[k], o.rerr, o.rpoison, o.rstate.name()));
+        expect_mem_read_error(line, 4, OP_RD_SHARED, AXI_RESP_DECERR);
+        run_op(4, OP_RD_SHARED, line, o);
+        check(o.rerr == 2'b00 && o.rpoison == 2'b00, "the read after the failed one failed too");
+        release_line(line);
+
+        // Row R6 invalidates the sharers first, so its data waits in the line buffer
+        line = fresh_line();
+        setup(line, "S");
+        env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_SLVERR, beats[k]);
+        run_op(4, OP_RD_UNIQUE, line, o);
+        check(o.rerr == 2'b11 && o.rpoison == 2'b11 && o.rstate == CS_I,
+              $sformatf("RD_UNIQUE over sharers on a read failed on beats %02b answered resp_err %02b poison %02b state %0s",
+                        beats[k], o.rerr, o.rpoison, o.rstate.name()));
+        expect_mem_read_error(line, 4, OP_RD_UNIQUE, AXI_RESP_SLVERR);
+        release_line(line);
+      end
+    endtask
+
+    // Partial writes over a base read failed on one beat only. Beat 1 is
+    // written whole, so only beat 0 reads back poisoned.
+    task err_mem_read_one_beat_write();
+      lhn_rn_op   o;
+      lhn_laddr_t line;
+      bit [1:0]   beats[2] = '{2'b01, 2'b10};
+      foreach (beats[k]) begin
+        line = fresh_line();
+        env.mem[slice_of_l(line)].fail_reads(line, 1, AXI_RESP_SLVERR, beats[k]);
+        o = env.rn[4].issue_write(line, 1'b0, rng.line(), 64'hFFFF_FFFF_0000_00FF);
+        o.expect_error = 1'b1;
+        env.wait_op(o);
+        check(o.got_error, $sformatf("partial write on a read failed on beats %02b was not answered RSPO_ERROR",
+                                     beats[k]));
+        expect_mem_read_error(line, 4, OP_WR_UNIQUE_PTL, AXI_RESP_SLVERR);
+        run_op(5, OP_RD_SHARED, line, o);
+        check(o.rerr == 2'b00 && o.rpoison == 2'b01,
+              $sformatf("partial write on a read failed on beats %02b read back with resp_err %02b poison %02b, expected poison on beat 0",
+                        beats[k], o.rerr, o.rpoison));
+        release_line(line);
+      end
     endtask
 
   endclass
