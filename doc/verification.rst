@@ -1142,6 +1142,10 @@ CPU times are given in the following table.
        pinned
      - 58 s
      - 22 s
+   * - dt_atomics and rand_coherence in the second simulator at once on 2
+       cores, unpinned and pinned
+     - 72 s
+     - 16 s
    * - The 30 mutant test runs, in full in the 2-core CI run and ending at
        the first error
      - 253 s
@@ -1158,15 +1162,18 @@ takes 106 s of CPU time and slang less than a second, so that running them at
 once gains nothing.
 
 From these figures, ``.ci/run`` with coverage in its test stage is estimated at
-about 4,700 s of CPU time, about 39 minutes on 2 idle cores, so the 30-minute
-limit is not yet met. The estimate is given in the following table.
+about 4,200 s of CPU time, about 35 minutes on 2 idle cores, so the 30-minute
+limit is not yet met. The runs in the second simulator are taken as 2.6 times
+cheaper pinned, as for dt_atomics alone, and would take 430 s at the 4.6
+times of the two runs at once, which gives about 33 minutes. The estimate is
+given in the following table.
 
 ==========================================  ========  =========================
 Step                                        CPU time  Basis
 ==========================================  ========  =========================
 Top-level Verilator build, coverage         1,141 s   measured
 22 unit Verilator builds, coverage          1,100 s   single builds above
-Runs in the second simulator, pinned        1,200 s   wall time of unpinned runs
+Runs in the second simulator, pinned          750 s   1,969 s unpinned, 2.6 times
 Verilator runs, coverage                      920 s   runs above
 Lint                                          106 s   measured
 Coverage, elaboration, formal, mutants        215 s   partly measured
