@@ -68,12 +68,15 @@ module lhn_tracker
     input  logic                                maint_trk_stall,
     input  logic [               NUM_BANKS-1:0] maint_trk_bank_block,
     output logic                                trk_maint_window,
+    input  logic                                maint_trk_pass_armed,
+    input  logic                                maint_trk_pass_valid,
+    input  logic [           SLC_SET_WIDTH-1:0] maint_trk_pass_set,
 
     // Snoop completion
-    input logic                              snp_trk_done_valid,
-    input logic            [ENTRY_WIDTH-1:0] snp_trk_done_entry,
-    input lhn_snp_result_t                   snp_trk_done_result,
-    input logic          [PORT_ID_WIDTH-1:0] snp_trk_done_port,
+    input logic                                snp_trk_done_valid,
+    input logic            [  ENTRY_WIDTH-1:0] snp_trk_done_entry,
+    input lhn_snp_result_t                     snp_trk_done_result,
+    input logic            [PORT_ID_WIDTH-1:0] snp_trk_done_port,
 
     // Data array writes and fills
     output logic                          trk_da_wr_valid,
@@ -86,6 +89,10 @@ module lhn_tracker
     input  logic                          da_trk_rd_done_valid,
     input  logic        [ENTRY_WIDTH-1:0] da_trk_rd_done_entry,
     input  logic                          da_trk_space_freed,
+
+    // Last beats of direct data array reads, as they leave the array
+    input logic                   dout_trk_da_done_valid,
+    input logic [ENTRY_WIDTH-1:0] dout_trk_da_done_entry,
 
     // Memory writes and fills
     output logic                          trk_mem_wr_valid,
@@ -258,6 +265,8 @@ module lhn_tracker
         .ack_entry        (ack_entry),
         .da_rd_done_valid (da_trk_rd_done_valid),
         .da_rd_done_entry (da_trk_rd_done_entry),
+        .da_out_done_valid(dout_trk_da_done_valid),
+        .da_out_done_entry(dout_trk_da_done_entry),
         .mem_rd_done_valid(mem_trk_rd_done_valid),
         .mem_rd_done_entry(mem_trk_rd_done_entry),
         .mem_rd_done_err  (mem_trk_rd_done_err),
@@ -403,6 +412,9 @@ module lhn_tracker
       .new_valid          (new_valid),
       .new_entry          (new_entry),
       .new_req            (new_req),
+      .walk_pass_armed    (maint_trk_pass_armed),
+      .walk_pass_valid    (maint_trk_pass_valid),
+      .walk_pass_set      (maint_trk_pass_set),
       .pass_en            (pass_en),
       .trk_pipe_pass_valid(trk_pipe_pass_valid),
       .trk_pipe_pass      (trk_pipe_pass)
