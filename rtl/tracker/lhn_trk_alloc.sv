@@ -126,6 +126,8 @@ module lhn_trk_alloc
   logic             [    NUM_ENTRIES-1:0] window_match;
   logic             [    NUM_ENTRIES-1:0] maint_block;
   logic                                   maint_new_block;
+  logic                                   binv_new_block;
+  logic                                   other_new_block;
   logic                                   window_q;
   lhn_trk_req_t                           maint_req;
   logic             [    NUM_ENTRIES-1:0] pick_general;
@@ -145,10 +147,12 @@ module lhn_trk_alloc
   logic                                   a1_takes;
 
   link_source_e                           link_source;
-  logic             [LINE_ADDR_WIDTH-1:0] link_line;
   logic             [    NUM_ENTRIES-1:0] link_target;
   lhn_trk_req_t                           link_req;
   logic                                   link_claim;
+  logic             [LINE_ADDR_WIDTH-1:0] other_line;
+  logic             [    NUM_ENTRIES-1:0] binv_match;
+  logic             [    NUM_ENTRIES-1:0] other_match;
   logic             [    NUM_ENTRIES-1:0] line_match;
   logic             [    NUM_ENTRIES-1:0] tail_match;
   logic             [    NUM_ENTRIES-1:0] head_match;
@@ -348,11 +352,31 @@ module lhn_trk_alloc
     endcase
   end
 
-  assign link_line = link_req.line_addr;
+  // The back-invalidation line is compared straight from its register, and
+  // the link source picks among the matches after the compare. This keeps the
+  // source select off the claim block and the pass pick, which missed the
+  // clock behind it.
+  always_comb begin
+    if (defer_valid_q) begin
+      other_line = defer_req_q.line_addr;
+    end else if (maint_trk_req_valid && (|free_maint)) begin
+      other_line = maint_trk_req_line;
+    end else begin
+      other_line = a1_req.line_addr;
+    end
+  end
 
   always_comb begin
     for (int index = 0; index < NUM_ENTRIES; index++) begin
-      line_match[index] = is_linked[index] && (entry_view[index].req.line_addr == link_line);
+      binv_match[index] = is_linked[index] && (entry_view[index].req.line_addr == binv_q.line_addr);
+      other_match[index] = is_linked[index] && (entry_view[index].req.line_addr == other_line);
+    end
+  end
+
+  assign line_match = binv_valid_q ? binv_match : other_match;
+
+  always_comb begin
+    for (int index = 0; index < NUM_ENTRIES; index++) begin
       tail_match[index] = line_match[index] && !entry_view[index].succ_valid;
       head_match[index] = line_match[index] && entry_view[index].head;
     end
@@ -409,7 +433,7 @@ module lhn_trk_alloc
   end
 
   // Entries on a line being claimed are held back so the claim sees them still idle
-  assign claim_block = ((link_source == LINK_BINV && link_claim) ? line_match : '0) | maint_block;
+  assign claim_block = ((binv_valid_q && binv_q.claim) ? binv_match : '0) | maint_block;
 
   assign new_valid   = linking && link_head && !maint_new_block;
   assign new_entry   = encode(link_target);
@@ -502,9 +526,15 @@ module lhn_trk_alloc
     end
   end
 
-  assign maint_new_block = maint_trk_stall || maint_trk_bank_block[bank_of(
-      link_line
-  )] || (maint_trk_hold_valid && (link_line[SLC_SET_WIDTH-1:BANK_WIDTH] == maint_trk_hold_group));
+  // Both candidate lines are checked and the link source picks after, as for the CAM
+  assign binv_new_block = maint_trk_bank_block[bank_of(
+      binv_q.line_addr
+  )] || (maint_trk_hold_valid &&
+         (binv_q.line_addr[SLC_SET_WIDTH-1:BANK_WIDTH] == maint_trk_hold_group));
+  assign other_new_block = maint_trk_bank_block[bank_of(
+      other_line
+  )] || (maint_trk_hold_valid && (other_line[SLC_SET_WIDTH-1:BANK_WIDTH] == maint_trk_hold_group));
+  assign maint_new_block = maint_trk_stall || (binv_valid_q ? binv_new_block : other_new_block);
 
   // Entries of the held set that have looked up or have a pass in flight
   always_ff @(posedge clk or negedge rst_n) begin
