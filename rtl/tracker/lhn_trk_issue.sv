@@ -148,6 +148,10 @@ module lhn_trk_issue
   assign ready_complete = ready & is_complete;
   assign request        = (|ready_complete) ? ready_complete : ready;
 
+  // The arbiter's index output is left open. The grant is one-hot, so its
+  // index is an OR of the granted positions, where the arbiter's own index is
+  // a priority chain that missed the clock on pass_q.
+  /* verilator lint_off PINCONNECTEMPTY */
   lhn_age_arb #(
       .N(NUM_ENTRIES)
   ) u_age_arb (
@@ -157,8 +161,11 @@ module lhn_trk_issue
       .request    (request),
       .grant      (grant),
       .grant_valid(grant_valid),
-      .grant_index(grant_index)
+      .grant_index()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign grant_index = encode(grant);
 
   // A head linked this cycle is younger than every entry, so it goes only when no other is ready
   assign new_busy = (pass_valid_q && (slc_set_of(
