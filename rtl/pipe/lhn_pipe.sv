@@ -96,7 +96,6 @@ module lhn_pipe
   lhn_slc_tag_t        [       SLC_WAYS-1:0]                     tag_entry_p2;
   lhn_pipe_ecc_view_t                                            tag_view_p2;
   logic                [       SLC_WAYS-1:0]                     tag_dirty_p2;
-  lhn_pipe_candidate_t                                           candidate_p2;
 
   // P3
   lhn_sf_entry_t       [        SF_WAYS-1:0]                     sf_entry_p3;
@@ -106,13 +105,16 @@ module lhn_pipe
   logic                [       SLC_WAYS-1:0]                     tag_dirty_p3;
   lhn_lock_mask_t                                                lock_p3;
   logic                [     PLRU_WIDTH-1:0]                     plru_p3;
+  logic                [        SF_WAYS-1:0]                     victim_ways_p3;
+  logic                [   SF_WAY_WIDTH-1:0]                     victim_start_p3;
+  logic                [        SF_WAYS-1:0]                     victim_onehot_p3;
   logic                [   SF_WAY_WIDTH-1:0]                     victim_way_p3;
+  logic                [   SF_TAG_WIDTH-1:0]                     victim_tag_p3;
   logic                [LINE_ADDR_WIDTH-1:0]                     victim_line_p3;
   lhn_pipe_action_t                                              action_p3;
   lhn_pass_result_t                                              result_p3;
   lhn_pipe_ecc_event_t                                           sf_event_p3;
   lhn_pipe_ecc_event_t                                           tag_event_p3;
-  logic                                                          victim_p2;
   logic                                                          victim_p3;
 
   // P4
@@ -234,7 +236,7 @@ module lhn_pipe
   assign pipe_trk_lock_set   = sf_set_of(pass_p1.line_addr);
 
   // ---------------------------------------------------------------------------
-  // P2: correction, compare and victim candidate
+  // P2: correction and compare
   // ---------------------------------------------------------------------------
 
   // Taps 16, 14, 13, 11 give the maximal sequence
@@ -255,27 +257,15 @@ module lhn_pipe
   end
 
   lhn_pipe_decode u_decode (
-      .sf_code_p2   (sf_code_p2),
-      .tag_code_p2  (tag_code_p2),
-      .line_addr_p2 (pass_p2.line_addr),
-      .sf_lock_p2   (lock_p2.sf_lock),
-      .random_way_p2(lfsr_q[SF_WAY_WIDTH-1:0]),
-      .sf_entry_p2  (sf_entry_p2),
-      .sf_view_p2   (sf_view_p2),
-      .tag_entry_p2 (tag_entry_p2),
-      .tag_view_p2  (tag_view_p2),
-      .tag_dirty_p2 (tag_dirty_p2),
-      .candidate_p2 (candidate_p2)
+      .sf_code_p2  (sf_code_p2),
+      .tag_code_p2 (tag_code_p2),
+      .line_addr_p2(pass_p2.line_addr),
+      .sf_entry_p2 (sf_entry_p2),
+      .sf_view_p2  (sf_view_p2),
+      .tag_entry_p2(tag_entry_p2),
+      .tag_view_p2 (tag_view_p2),
+      .tag_dirty_p2(tag_dirty_p2)
   );
-
-  // A lookup that will need an SF victim is known here, so that its address
-  // CAM query leaves P3 from a flop. RD_SHARED and RD_UNIQUE are the only
-  // requests that allocate an SF way, on an SF miss.
-  assign victim_p2 = (pass_p2.kind == PASS_LOOKUP) &&
-                     ((pass_p2.opcode == OP_RD_SHARED) || (pass_p2.opcode == OP_RD_UNIQUE)) &&
-                     !pass_p2.sf_way_valid && !(|(sf_view_p2.hit & ~sf_view_p2.uncorrectable)) &&
-                     candidate_p2.valid &&
-                     !(|(~sf_view_p2.valid & ~sf_view_p2.uncorrectable & ~lock_p2.sf_lock));
 
   // ---------------------------------------------------------------------------
   // P3: decision
@@ -283,18 +273,46 @@ module lhn_pipe
 
   always_ff @(posedge clk) begin
     if (valid_p2) begin
-      sf_entry_p3    <= sf_entry_p2;
-      sf_view_p3     <= sf_view_p2;
-      tag_entry_p3   <= tag_entry_p2;
-      tag_view_p3    <= tag_view_p2;
-      tag_dirty_p3   <= tag_dirty_p2;
-      lock_p3        <= lock_p2;
-      plru_p3        <= plru_p2;
-      victim_way_p3  <= candidate_p2.way;
-      victim_line_p3 <= candidate_p2.line_addr;
-      victim_p3      <= victim_p2;
+      sf_entry_p3     <= sf_entry_p2;
+      sf_view_p3      <= sf_view_p2;
+      tag_entry_p3    <= tag_entry_p2;
+      tag_view_p3     <= tag_view_p2;
+      tag_dirty_p3    <= tag_dirty_p2;
+      lock_p3         <= lock_p2;
+      plru_p3         <= plru_p2;
+      victim_start_p3 <= lfsr_q[SF_WAY_WIDTH-1:0];
     end
   end
+
+  // The SF victim is picked and its line selected from registered state,
+  // because the pick missed the clock at the end of P2. The CAM query in this
+  // stage takes the line.
+  assign victim_ways_p3 = sf_victim_ways(
+      sf_view_p3.valid, sf_view_p3.uncorrectable, lock_p3.sf_lock
+  );
+  assign victim_p3 = sf_victim_needed(
+      pass_p3.kind,
+      pass_p3.opcode,
+      pass_p3.sf_way_valid,
+      sf_view_p3.hit,
+      sf_view_p3.valid,
+      sf_view_p3.uncorrectable,
+      lock_p3.sf_lock
+  );
+  assign victim_onehot_p3 = sf_victim_pick(victim_ways_p3, victim_start_p3);
+
+  always_comb begin
+    victim_way_p3 = '0;
+    victim_tag_p3 = '0;
+    for (int way = 0; way < SF_WAYS; way++) begin
+      if (victim_onehot_p3[way]) begin
+        victim_way_p3 = victim_way_p3 | SF_WAY_WIDTH'(way);
+        victim_tag_p3 = victim_tag_p3 | sf_entry_p3[way].tag;
+      end
+    end
+  end
+
+  assign victim_line_p3 = {victim_tag_p3, sf_set_of(pass_p3.line_addr)};
 
   lhn_pipe_decide u_decide (
       .valid_p3      (valid_p3),

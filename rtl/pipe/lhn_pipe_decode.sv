@@ -1,40 +1,27 @@
 // -----------------------------------------------------------------------------
 // lhn_pipe_decode.sv
-// SECDED correction, tag compare and SF victim candidate
+// SECDED correction and tag compare
 // -----------------------------------------------------------------------------
 
 module lhn_pipe_decode
   import lhn_pkg::*;
   import lhn_pipe_pkg::*;
 (
-    input  logic                [        SF_WAYS-1:0][ SF_CODE_WIDTH-1:0] sf_code_p2,
-    input  logic                [       SLC_WAYS-1:0][TAG_CODE_WIDTH-1:0] tag_code_p2,
-    input  logic                [LINE_ADDR_WIDTH-1:0]                     line_addr_p2,
-    input  logic                [        SF_WAYS-1:0]                     sf_lock_p2,
-    input  logic                [   SF_WAY_WIDTH-1:0]                     random_way_p2,
-    output lhn_sf_entry_t       [        SF_WAYS-1:0]                     sf_entry_p2,
-    output lhn_pipe_ecc_view_t                                            sf_view_p2,
-    output lhn_slc_tag_t        [       SLC_WAYS-1:0]                     tag_entry_p2,
-    output lhn_pipe_ecc_view_t                                            tag_view_p2,
-    output logic                [       SLC_WAYS-1:0]                     tag_dirty_p2,
-    output lhn_pipe_candidate_t                                           candidate_p2
+    input  logic               [        SF_WAYS-1:0][ SF_CODE_WIDTH-1:0] sf_code_p2,
+    input  logic               [       SLC_WAYS-1:0][TAG_CODE_WIDTH-1:0] tag_code_p2,
+    // Only the tag bits of the line are compared here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic               [LINE_ADDR_WIDTH-1:0]                     line_addr_p2,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output lhn_sf_entry_t      [        SF_WAYS-1:0]                     sf_entry_p2,
+    output lhn_pipe_ecc_view_t                                           sf_view_p2,
+    output lhn_slc_tag_t       [       SLC_WAYS-1:0]                     tag_entry_p2,
+    output lhn_pipe_ecc_view_t                                           tag_view_p2,
+    output logic               [       SLC_WAYS-1:0]                     tag_dirty_p2
 );
 
   logic [ SF_TAG_WIDTH-1:0] sf_tag;
   logic [SLC_TAG_WIDTH-1:0] slc_tag;
-  logic [      SF_WAYS-1:0] candidate_mask;
-  logic [      SF_WAYS-1:0] candidate_onehot;
-  logic [ SF_WAY_WIDTH-1:0] candidate_way;
-
-  // Lowest set bit, from a prefix OR rather than a carry chain
-  function automatic logic [SF_WAYS-1:0] lowest_way(input logic [SF_WAYS-1:0] mask);
-    logic [SF_WAYS-1:0] below;
-    below = '0;
-    for (int way = 1; way < SF_WAYS; way++) begin
-      below[way] = below[way-1] || mask[way-1];
-    end
-    return mask & ~below;
-  endfunction
 
   assign sf_tag  = sf_tag_of(line_addr_p2);
   assign slc_tag = slc_tag_of(line_addr_p2);
@@ -101,40 +88,6 @@ module lhn_pipe_decode
     assign tag_view_p2.valid[way] = tag_entry_p2[way].valid;
     assign tag_view_p2.hit[way] = tag_view_p2.valid[way] && (tag_entry_p2[way].tag == slc_tag);
     assign tag_dirty_p2[way] = tag_view_p2.valid[way] && tag_entry_p2[way].dirty;
-  end
-
-  // ---------------------------------------------------------------------------
-  // SF victim candidate
-  // ---------------------------------------------------------------------------
-
-  // A valid unlocked way from a pseudo-random start. Its line is registered
-  // here and goes to the tracker's address CAM in P3 when P3 needs a victim.
-  // The choice stays one-hot, because it sits at the end of the P2 path. The
-  // first candidate at or above the start, else the first of all, is the way
-  // that a rotation to the start would pick, without the two shifters on the
-  // corrected state.
-  always_comb begin
-    logic [SF_WAYS-1:0] from_start;
-    logic [SF_WAYS-1:0] upper_mask;
-    logic [SF_TAG_WIDTH-1:0] candidate_tag;
-
-    from_start       = ~((SF_WAYS'(1) << random_way_p2) - 1'b1);
-    candidate_mask   = sf_view_p2.valid & ~sf_view_p2.uncorrectable & ~sf_lock_p2;
-    upper_mask       = candidate_mask & from_start;
-    candidate_onehot = (upper_mask != '0) ? lowest_way(upper_mask) : lowest_way(candidate_mask);
-
-    candidate_way    = '0;
-    candidate_tag    = '0;
-    for (int way = 0; way < SF_WAYS; way++) begin
-      if (candidate_onehot[way]) begin
-        candidate_way = candidate_way | SF_WAY_WIDTH'(way);
-        candidate_tag = candidate_tag | sf_entry_p2[way].tag;
-      end
-    end
-
-    candidate_p2.valid     = |candidate_mask;
-    candidate_p2.way       = candidate_way;
-    candidate_p2.line_addr = {candidate_tag, sf_set_of(line_addr_p2)};
   end
 
 endmodule

@@ -121,13 +121,6 @@ package lhn_pipe_pkg;
     logic [SF_WAYS-1:0][SYNDROME_WIDTH-1:0] syndrome;
   } lhn_pipe_ecc_view_t;
 
-  // SF victim candidate for the address CAM query
-  typedef struct packed {
-    logic                       valid;
-    logic [SF_WAY_WIDTH-1:0]    way;
-    logic [LINE_ADDR_WIDTH-1:0] line_addr;
-  } lhn_pipe_candidate_t;
-
   // Decided work of one pass, issued in P4 unless the pass replays
   typedef struct packed {
     logic                       sf_write;
@@ -221,6 +214,46 @@ package lhn_pipe_pkg;
       end
     end
     return way;
+  endfunction
+
+  // Lowest set bit, from a prefix OR rather than a carry chain
+  function automatic logic [SF_WAYS-1:0] lowest_way(input logic [SF_WAYS-1:0] mask);
+    logic [SF_WAYS-1:0] below;
+    below = '0;
+    for (int way = 1; way < SF_WAYS; way++) begin
+      below[way] = below[way-1] || mask[way-1];
+    end
+    return mask & ~below;
+  endfunction
+
+  // SF victim candidates, the valid unlocked ways
+  function automatic logic [SF_WAYS-1:0] sf_victim_ways(input logic [SF_WAYS-1:0] valid,
+                                                        input logic [SF_WAYS-1:0] uncorrectable,
+                                                        input logic [SF_WAYS-1:0] lock);
+    return valid & ~uncorrectable & ~lock;
+  endfunction
+
+  // A lookup needs an SF victim when it misses the SF and no way is free.
+  // RD_SHARED and RD_UNIQUE are the only requests that allocate an SF way.
+  function automatic logic sf_victim_needed(
+      input lhn_pass_kind_e kind, input lhn_opcode_e opcode, input logic recorded,
+      input logic [SF_WAYS-1:0] hit, input logic [SF_WAYS-1:0] valid,
+      input logic [SF_WAYS-1:0] uncorrectable, input logic [SF_WAYS-1:0] lock);
+    return (kind == PASS_LOOKUP) && ((opcode == OP_RD_SHARED) || (opcode == OP_RD_UNIQUE)) &&
+        !recorded && !(|(hit & ~uncorrectable)) && (|sf_victim_ways(valid, uncorrectable, lock)) &&
+        !(|(~valid & ~uncorrectable & ~lock));
+  endfunction
+
+  // The first candidate at or above the pseudo-random start, else the first of
+  // all, is the way that a rotation to the start would pick, without the two
+  // shifters
+  function automatic logic [SF_WAYS-1:0] sf_victim_pick(input logic [SF_WAYS-1:0] ways,
+                                                        input logic [SF_WAY_WIDTH-1:0] start);
+    logic [SF_WAYS-1:0] from_start;
+    logic [SF_WAYS-1:0] upper;
+    from_start = ~((SF_WAYS'(1) << start) - 1'b1);
+    upper      = ways & from_start;
+    return (upper != '0) ? lowest_way(upper) : lowest_way(ways);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -281,6 +281,32 @@ module tb_trkpipe;
     return (linking >= 0) && (req[linking].line_addr == line);
   endfunction
 
+  // Whether the pipeline's victim CAM query of the next cycle reads this line
+  function automatic bit victim_query_next(logic [LINE_ADDR_WIDTH-1:0] line);
+    logic [SF_WAYS-1:0] ways;
+    logic [SF_WAYS-1:0] pick;
+    logic [SF_TAG_WIDTH-1:0] tag;
+    if (!u_pipe.valid_p2 || !lhn_pipe_pkg::sf_victim_needed(
+            u_pipe.pass_p2.kind,
+            u_pipe.pass_p2.opcode,
+            u_pipe.pass_p2.sf_way_valid,
+            u_pipe.sf_view_p2.hit,
+            u_pipe.sf_view_p2.valid,
+            u_pipe.sf_view_p2.uncorrectable,
+            u_pipe.lock_p2.sf_lock
+        )) begin
+      return 0;
+    end
+    ways = lhn_pipe_pkg::sf_victim_ways(u_pipe.sf_view_p2.valid, u_pipe.sf_view_p2.uncorrectable,
+                                        u_pipe.lock_p2.sf_lock);
+    pick = lhn_pipe_pkg::sf_victim_pick(ways, u_pipe.lfsr_q[SF_WAY_WIDTH-1:0]);
+    tag = '0;
+    for (int way = 0; way < SF_WAYS; way++) begin
+      if (pick[way]) tag |= u_pipe.sf_entry_p2[way].tag;
+    end
+    return {tag, sf_set_of(u_pipe.pass_p2.line_addr)} == line;
+  endfunction
+
   function automatic lhn_opcode_e pick_opcode(output int port);
     int pick;
     pick = rand_range(0, 99);
@@ -597,9 +623,7 @@ module tb_trkpipe;
 
     // A line that a victim query reads now or next cycle would not see this entry yet
     if (pipe_trk_cam_valid && (pipe_trk_cam_line == lines[pick])) return;
-    if (u_pipe.valid_p2 && u_pipe.victim_p2 && (u_pipe.candidate_p2.line_addr == lines[pick])) begin
-      return;
-    end
+    if (victim_query_next(lines[pick])) return;
     request           = '0;
     request.opcode    = pick_opcode(port);
     request.line_addr = lines[pick];
