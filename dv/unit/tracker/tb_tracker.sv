@@ -722,10 +722,13 @@ module tb_tracker;
     else atomic_owner_empty++;
     if (txns[t].mem_err) atomic_mem_err++;
     if (txns[t].old_poison) atomic_poisoned++;
-    if (store) begin
+    // A poisoned old value is written back even by a CAS that fails, so that the word
+    // stays poisoned
+    if (store || txns[t].old_poison) begin
       for (int byte_index = 0; byte_index < bytes; byte_index++) begin
-        txns[t].buf_data[beat][(start+byte_index)*8+:8] = value[byte_index*8+:8];
-        txns[t].buf_written[beat][start+byte_index]     = 1'b1;
+        txns[t].buf_data[beat][(start+byte_index)*8+:8] = store ? value[byte_index*8+:8] :
+                                                                  old[byte_index*8+:8];
+        txns[t].buf_written[beat][start+byte_index] = 1'b1;
       end
       txns[t].buf_poison[beat][start/8] = txns[t].old_poison;
     end
