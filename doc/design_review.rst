@@ -70,8 +70,11 @@ Verification Plan) and in ``make test``.
      - The pass that chooses a victim invalidates its tag, reserves the way
        and registers a dirty victim in the write-back buffer at once.
      - pipe_slc_victim (unit): passes. dr4_wb_victim_same_set (top
-       level): fails, because its stimulus never makes a dirty victim
-       (known issue 2). rand_same_set passes.
+       level): passes in both simulators. In each of 12 rounds the 16
+       dirty lines held by one SLC set are written back together with 16
+       new lines of the set, so fills evict lines whose own write-backs
+       are arriving, and memory is checked after a flush. rand_same_set
+       passes.
    * - DR-5
      - A back-invalidation could wait on the lookups it served. Its victim
        line had queued entries that later needed an SF way, and its dirty

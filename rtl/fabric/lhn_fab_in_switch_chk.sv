@@ -108,7 +108,7 @@ module lhn_fab_in_switch_chk
   always_comb begin
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       order_ok[slice] = (dst_valid[slice] == (model_count_q[slice] != '0)) &&
-                        (!dst_valid[slice] || (dst_data[slice] == model_entry_q[slice][0]));
+                        (!dst_valid[slice] || (dst_data[slice] === model_entry_q[slice][0]));
       room_ok[slice]  = (32'(model_count_q[slice]) + 32'(slice_taken[slice] != '0)
                          - 32'(delivered[slice])) <= ModelDepth;
       take_ok[slice] = ((slice_taken[slice] & (slice_taken[slice] - 1'b1)) == '0);

@@ -153,7 +153,7 @@ module lhn_fab_out_switch_chk
       order_ok[output_index] = (dst_valid[output_index] == (tag_count_q[output_index] != '0)) &&
           (!dst_valid[output_index] ||
            ((ref_count_q[tag_head[output_index]][output_index] != '0) &&
-            (dst_data[output_index] == ref_entry_q[tag_head[output_index]][output_index][0])));
+            (dst_data[output_index] === ref_entry_q[tag_head[output_index]][output_index][0])));
       wait_ok[output_index] = 1'b1;
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         wait_ok[output_index] &= 32'(wait_q[output_index][slice]) < NUM_SLICES;
