@@ -23,32 +23,13 @@ module tb_secded_harness #(
   // Reference code
   // ---------------------------------------------------------------------------
 
-  // Code bit i, counted from data bit 0 with poison after the data and the
-  // check bits last, has this column. Data and poison take the odd columns of
-  // weight three or more by weight and then by value, check bit j the column 1 << j.
+  // Columns of the shared reference code, code bit i as counted there
   logic [CHECK_WIDTH-1:0] column[CodeWidth];
 
-  function automatic int ones(input int value);
-    int count;
-    count = 0;
-    for (int bit_index = 0; bit_index < 32; bit_index++) count += (value >> bit_index) & 1;
-    return count;
-  endfunction
-
   function automatic void build_columns();
-    int index;
-    index = 0;
-    for (int weight = 3; weight <= CHECK_WIDTH; weight += 2) begin
-      for (int value = 0; value < (1 << CHECK_WIDTH); value++) begin
-        if ((ones(value) == weight) && (index < CodeDataWidth)) begin
-          column[index] = CHECK_WIDTH'(value);
-          index++;
-        end
-      end
-    end
-    for (int bit_index = 0; bit_index < CHECK_WIDTH; bit_index++) begin
-      column[CodeDataWidth+bit_index] = CHECK_WIDTH'(1 << bit_index);
-    end
+    lhn_tb_secded_pkg::lhn_tb_hsiao code;
+    code = new(CodeDataWidth, CHECK_WIDTH);
+    foreach (column[index]) column[index] = CHECK_WIDTH'(code.column[index]);
   endfunction
 
   function automatic logic [CHECK_WIDTH-1:0] syndrome_of(input logic [CodeWidth-1:0] bits);

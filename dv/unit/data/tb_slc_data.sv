@@ -155,36 +155,18 @@ module tb_slc_data;
   // Reference code
   // ---------------------------------------------------------------------------
 
-  // A lane holds {check, poison, data}. Data bit i, with poison as bit 64, has
-  // the i-th odd column of weight three or more, by weight and then by value.
-  // Check bit j has the column 1 << j.
+  // A lane holds {check, poison, data}, with the columns of the shared
+  // reference code and poison as code data bit 64
   localparam int unsigned CodeDataBits = WORD_WIDTH + 1;
   localparam int unsigned CodeCheckBits = 8;
   localparam int unsigned LaneBits = CodeDataBits + CodeCheckBits;
 
   logic [CodeCheckBits-1:0] code_column[LaneBits];
 
-  function automatic int ones(input int value);
-    int count;
-    count = 0;
-    for (int bit_index = 0; bit_index < 32; bit_index++) count += (value >> bit_index) & 1;
-    return count;
-  endfunction
-
   initial begin
-    int index;
-    index = 0;
-    for (int weight = 3; weight <= CodeCheckBits; weight += 2) begin
-      for (int value = 0; value < (1 << CodeCheckBits); value++) begin
-        if ((ones(value) == weight) && (index < CodeDataBits)) begin
-          code_column[index] = CodeCheckBits'(value);
-          index++;
-        end
-      end
-    end
-    for (int bit_index = 0; bit_index < CodeCheckBits; bit_index++) begin
-      code_column[CodeDataBits+bit_index] = CodeCheckBits'(1 << bit_index);
-    end
+    lhn_tb_secded_pkg::lhn_tb_hsiao code;
+    code = new(CodeDataBits, CodeCheckBits);
+    foreach (code_column[index]) code_column[index] = CodeCheckBits'(code.column[index]);
   end
 
   function automatic logic [LaneBits-1:0] code_lane(input logic [WORD_WIDTH-1:0] data,
