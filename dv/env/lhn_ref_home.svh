@@ -1888,14 +1888,57 @@ class lhn_ref_home;
     return (rec.view.pres & ~leaving) == 0;
   endfunction
 
+  // A copy that the SF lost stays exempt until its holder has dropped it
   function void check_inclusion(lhn_ref_line rec);
     bit [NUM_REQ_PORTS-1:0] held;
     if (chk == null) return;
     held = chk.holders(rec.line);
-    if ((held & ~rec.view.pres) != 0) begin
+    rec.untracked &= chk.copies(rec.line);
+    if ((held & ~rec.view.pres & ~rec.untracked) != 0) begin
       fail($sformatf("line %0s is held by ports %04h that the SF (%0s) does not record",
-                     lhn_addr_str(rec.line), held & ~rec.view.pres, rec.view.str()));
+                     lhn_addr_str(rec.line), held & ~rec.view.pres & ~rec.untracked, rec.view.str()));
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fatal array errors
+  // ---------------------------------------------------------------------------
+
+  // An uncorrectable SF entry invalidates its way, so the line's holders keep
+  // copies that no snoop reaches and that later requests do not see. Their
+  // evictions are answered as from a non-holder (row E5), and dirty data in
+  // them never reaches home.
+  function void sf_lost(lhn_laddr_t line);
+    lhn_ref_line            rec;
+    bit [NUM_REQ_PORTS-1:0] lost;
+    rec  = get_line(line);
+    lost = rec.view.pres;
+    rec.untracked |= lost;
+    rec.view.clear();
+    note_sf(rec);
+    if (chk != null) begin
+      bit dirty;
+      dirty = 1'b0;
+      foreach (lost[p]) begin
+        if (lost[p] && chk.dirty_copy(p, line)) dirty = 1'b1;
+        if (lost[p]) chk.orphan(p, line);
+      end
+      if (dirty) chk.revert(line, rec.home.size() == 1 ? rec.home[0] : null);
+    end
+  endfunction
+
+  // An uncorrectable SLC tag invalidates its way. A dirty copy is lost, so the
+  // line's value at home falls back to memory.
+  function void slc_lost(lhn_laddr_t line);
+    lhn_ref_line  rec;
+    lhn_ref_value values[$];
+    rec = get_line(line);
+    if (rec.view.slc == SLC_DIRTY) begin
+      values.push_back(new(store.read(line)));
+      set_home(rec, values);
+      if (chk != null) chk.revert(line, values[0]);
+    end
+    slc_drop(rec);
   endfunction
 
   // ---------------------------------------------------------------------------

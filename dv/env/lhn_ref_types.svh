@@ -308,6 +308,9 @@ class lhn_ref_line;
   longint       mem_err_cycle[$];
   int           mem_err_htid[$];
 
+  // Holders whose copies the SF lost to an uncorrectable entry
+  bit [NUM_REQ_PORTS-1:0] untracked;
+
   function new(lhn_laddr_t line_addr, lhn_line_t data);
     lhn_ref_value initial_value;
     line          = line_addr;

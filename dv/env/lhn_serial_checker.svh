@@ -44,6 +44,42 @@ class lhn_serial_checker;
     return held;
   endfunction
 
+  // Ports holding a copy, leaving or not
+  function bit [NUM_REQ_PORTS-1:0] copies(lhn_laddr_t line);
+    bit [NUM_REQ_PORTS-1:0] held;
+    held = '0;
+    if (!lines.exists(line)) return held;
+    foreach (lines[line].st[p]) held[p] = lines[line].st[p] != CS_I;
+    return held;
+  endfunction
+
+  function bit dirty_copy(int port, lhn_laddr_t line);
+    if (!lines.exists(line)) return 1'b0;
+    return lines[line].st[port] == CS_M || lines[line].st[port] == CS_O;
+  endfunction
+
+  // A copy the home no longer tracks is left out of every check, as a
+  // leaving copy is, until its holder evicts it
+  function void orphan(int port, lhn_laddr_t line);
+    lhn_sc_line rec;
+    rec                = get(line);
+    rec.evicting[port] = 1'b1;
+  endfunction
+
+  // The latest value becomes the home value after a lost copy, or unknown
+  function void revert(lhn_laddr_t line, lhn_ref_value home);
+    lhn_sc_line rec;
+    rec = get(line);
+    if (home == null) begin
+      rec.has_value = 1'b0;
+      return;
+    end
+    rec.value     = home.data;
+    rec.poison[0] = |home.poison[3:0];
+    rec.poison[1] = |home.poison[7:4];
+    rec.has_value = 1'b1;
+  endfunction
+
   // One writer or many readers. A copy with an eviction outstanding is left
   // out, because its eviction may already be served at home.
   function void swmr(lhn_laddr_t line, string why);
