@@ -11,18 +11,32 @@
 package lhn_top_test_pkg;
   import lhn_pkg::*;
   import lhn_env_pkg::*;
+  import lhn_tb_secded_pkg::*;
+
+  // Arrays of the ECC classes, each with its own code
+  typedef enum int {
+    ECC_SF   = 0,
+    ECC_TAG  = 1,
+    ECC_DATA = 2,
+    ECC_NONE = -1
+  } lhn_ecc_array_e;
 
   // Expected first-error capture of one class. A field of -1 is not checked,
-  // and a syndrome of -1 must be nonzero within syndrome_bits.
+  // and a syndrome of -1 must be nonzero within syndrome_bits. An ECC class
+  // names its array, whose code must produce the syndrome from one flipped
+  // bit of a code word, or from two with ecc_double.
   typedef struct {
-    longint addr;
-    int     slice;
-    int     set;
-    bit     located;
-    int     port;
-    int     opcode;
-    int     syndrome;
-    int     syndrome_bits;
+    longint         addr;
+    int             slice;
+    int             set;
+    int             way;
+    bit             located;
+    int             port;
+    int             opcode;
+    int             syndrome;
+    int             syndrome_bits;
+    lhn_ecc_array_e ecc_array;
+    bit             ecc_double;
   } lhn_capture_t;
 
   class lhn_top_tests;
@@ -33,10 +47,16 @@ package lhn_top_test_pkg;
     lhn_rng          rng;
     string           name;
     int              next_index;
+    lhn_tb_hsiao     codes[3];
 
+    // Code data bits: SF state, presence, owner and tag; SLC tag valid, dirty
+    // and tag; a data word with its poison bit
     function new(int unsigned test_seed);
-      seed       = test_seed;
-      rng        = new(longint'(test_seed));
+      seed           = test_seed;
+      rng            = new(longint'(test_seed));
+      codes[ECC_SF]   = new(2 + NUM_REQ_PORTS + 4 + SF_TAG_WIDTH, 7);
+      codes[ECC_TAG]  = new(2 + SLC_TAG_WIDTH, 7);
+      codes[ECC_DATA] = new(WORD_WIDTH + 1, 8);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -400,21 +420,44 @@ package lhn_top_test_pkg;
     endtask
 
     // Memory read errors at a rate, and single-bit injections into a random
-    // array and slice every thousand cycles
+    // array and slice mask every thousand cycles. A slice whose PENDING bit
+    // has cleared before the next arming made its injection. Every pass reads
+    // its SF and tag sets before it writes a way, and every entry written
+    // belongs to a line of the footprint, so once the readback has looked up
+    // every line, each SF or tag injection made has been read at least once.
+    // A data word can be overwritten whole without a read, so data injections
+    // get no such bound.
     task rand_errors();
       bit [31:0] status;
       bit [31:0] count;
+      bit [31:0] value;
+      bit [31:0] regs[4];
       longint    failed_reads;
       int        injections;
+      int        array;
+      bit [3:0]  mask;
+      int        made[3];
+      bit [3:0]  armed[3];
       env.random_traffic(1'b1);
       injections = 0;
-      for (longint cycle = 0; cycle < longint'(cfg.run_cycles); cycle += 1000) begin
-        write_reg(REG_INJ_CTRL, 32'h1 | (32'(rng.below(3)) << 1) | (32'(rng.range(1, 15)) << 4));
-        injections++;
-        env.wait_cycles(1000);
+      foreach (made[k]) begin
+        made[k]  = 0;
+        armed[k] = '0;
       end
+      for (longint cycle = 0; cycle < longint'(cfg.run_cycles); cycle += 1000) begin
+        array = int'(rng.below(3));
+        mask  = 4'(rng.range(1, 15));
+        write_reg(REG_INJ_CTRL, 32'h1 | (32'(array) << 1) | (32'(mask) << 4));
+        injections++;
+        armed[array] |= mask;
+        env.wait_cycles(1000);
+        read_reg(REG_INJ_CTRL, value);
+        made[array] += $countones(mask & ~value[11:8]);
+      end
+      write_reg(REG_INJ_CTRL, 32'h0);
       env.random_traffic(1'b0);
       env.quiesce();
+      env.readback();
       read_reg(REG_ERR_STATUS, status);
       check(!status[int'(ERR_SF_UNCORR)] && !status[int'(ERR_TAG_UNCORR)] && !status[int'(ERR_DATA_UNCORR)],
             $sformatf("single-bit injections logged uncorrectable errors, ERR_STATUS %08h", status));
@@ -424,12 +467,46 @@ package lhn_top_test_pkg;
       check(longint'(count) >= failed_reads && longint'(count) <= 2 * failed_reads,
             $sformatf("ERR_COUNT[MEM_READ] is %0d after %0d failed memory reads", count, failed_reads));
       check(failed_reads == 0 || status[int'(ERR_MEM_READ)], "failed memory reads not logged in ERR_STATUS");
-      for (int cls = 0; cls <= int'(ERR_DATA_CORR); cls += 2) begin
+
+      // Each corrected class against the injections into its array
+      for (int k = 0; k < 3; k++) begin
+        int     cls;
+        longint addr;
+        cls = 2 * k;
         read_reg(err_count(cls), count);
-        $display("rand_errors: class %0d counted %0d events", cls, count);
+        read_capture(cls, regs);
+        $display("rand_errors: class %0d counted %0d events from %0d injections made into slices %04b", cls, count,
+                 made[k], armed[k]);
+        check(status[cls] == (count != 0) && regs[3][31] == status[cls],
+              $sformatf("class %0d: ERR_STATUS bit %0b, ERR_COUNT %0d and CAPTURE_INFO %08h disagree", cls,
+                        status[cls], count, regs[3]));
+        check(armed[k] != 0 || count == 0, $sformatf("class %0d counted %0d events with no injection armed", cls, count));
+        if (k != int'(ECC_DATA)) begin
+          check(count >= 32'(made[k]), $sformatf("class %0d counted %0d events after %0d injections were made", cls,
+                                                  count, made[k]));
+        end
+        if (!regs[3][31]) continue;
+
+        // The first event: a footprint line of an armed slice, its set, a
+        // single-bit syndrome of the array's code
+        addr = longint'({regs[1][15:0], regs[0]});
+        check(addr[5:0] == 0 && int'(slice_of(PA_WIDTH'(addr))) == int'(regs[2][17:16]) && armed[k][regs[2][17:16]],
+              $sformatf("class %0d captured address %012h in slice %0d, which was not armed", cls, addr,
+                        regs[2][17:16]));
+        check(int'(regs[2][10:0]) == (k == int'(ECC_SF) ? int'(addr[16:6]) : int'(addr[15:6])),
+              $sformatf("class %0d captured set %03h for address %012h", cls, regs[2][10:0], addr));
+        check(ecc_syndrome_ok(lhn_ecc_array_e'(k), 1'b0, regs[3][7:0]),
+              $sformatf("class %0d captured syndrome %02h, which no single-bit error gives", cls, regs[3][7:0]));
+        check(in_footprint(lhn_laddr_t'(addr >> LINE_OFFSET_WIDTH)),
+              $sformatf("class %0d captured address %012h outside the footprint", cls, addr));
       end
       $display("rand_errors: %0d injections armed, %0d failed memory reads", injections, failed_reads);
     endtask
+
+    function bit in_footprint(lhn_laddr_t line);
+      foreach (env.footprint[k]) if (env.footprint[k] == line) return 1'b1;
+      return 1'b0;
+    endfunction
 
     task rand_reset();
       for (int round = 0; round < 3; round++) begin
@@ -1417,12 +1494,32 @@ package lhn_top_test_pkg;
       c.addr          = addr;
       c.slice         = slice;
       c.set           = set;
+      c.way           = -1;
       c.located       = located;
       c.port          = port;
       c.opcode        = opcode;
       c.syndrome      = syndrome;
       c.syndrome_bits = syndrome_bits;
+      c.ecc_array     = ECC_NONE;
+      c.ecc_double    = 1'b0;
       return c;
+    endfunction
+
+    // Capture of an ECC class: set and way of the entry or word in error
+    function lhn_capture_t ecc_capture_of(longint addr, int slice, int set, int way, int port, int opcode,
+                                          lhn_ecc_array_e array, bit uncorrectable);
+      lhn_capture_t c;
+      c            = capture_of(addr, slice, set, 1'b1, port, opcode, -1, codes[array].check_bits);
+      c.way        = way;
+      c.ecc_array  = array;
+      c.ecc_double = uncorrectable;
+      return c;
+    endfunction
+
+    // The syndrome of one or two flipped bits of a code word of the array
+    function bit ecc_syndrome_ok(lhn_ecc_array_e array, bit uncorrectable, bit [7:0] syndrome);
+      if (int'(syndrome) >= (1 << codes[array].check_bits)) return 1'b0;
+      return uncorrectable ? codes[array].double_syndrome(syndrome) : codes[array].single_syndrome(syndrome);
     endfunction
 
     function bit [APB_ADDR_WIDTH-1:0] err_count(int cls);
@@ -1502,6 +1599,8 @@ package lhn_top_test_pkg;
       if (exp.located) begin
         check(exp.set < 0 || int'(regs[2][10:0]) == exp.set,
               $sformatf("class %0d captured set %03h, expected %03h", cls, regs[2][10:0], exp.set));
+        check(exp.way < 0 || int'(regs[2][15:12]) == exp.way,
+              $sformatf("class %0d captured way %0d, expected %0d", cls, regs[2][15:12], exp.way));
       end else begin
         check(regs[2][15:0] == 0, $sformatf("class %0d captured set and way %04h, expected zero", cls, regs[2][15:0]));
       end
@@ -1509,7 +1608,12 @@ package lhn_top_test_pkg;
             $sformatf("class %0d captured port %0d, expected %0d", cls, regs[2][24:20], exp.port));
       check(exp.opcode < 0 || int'(regs[3][11:8]) == exp.opcode,
             $sformatf("class %0d captured opcode %0h, expected %0h", cls, regs[3][11:8], exp.opcode));
-      if (exp.syndrome >= 0) begin
+      if (exp.ecc_array != ECC_NONE) begin
+        check(ecc_syndrome_ok(exp.ecc_array, exp.ecc_double, regs[3][7:0]),
+              $sformatf("class %0d captured syndrome %02h, which no %0s error of the %0d-bit %0s code gives", cls,
+                        regs[3][7:0], exp.ecc_double ? "double-bit" : "single-bit", codes[exp.ecc_array].width(),
+                        exp.ecc_array.name()));
+      end else if (exp.syndrome >= 0) begin
         check(int'(regs[3][7:0]) == exp.syndrome,
               $sformatf("class %0d captured syndrome %02h, expected %02h", cls, regs[3][7:0], exp.syndrome));
       end else begin
@@ -1603,74 +1707,186 @@ package lhn_top_test_pkg;
       check(env.apb.vif.irq === 1'b0, "hn_irq high after reset");
     endtask
 
-    // Snoop filter entry: a read of a line written with the injection. An
-    // uncorrectable entry loses its line, so the pass that finds it reads
-    // another line of the set, and the block is reset afterwards.
+    // The status bit is cleared and the entry or word in error is read again
+    // by the given request, which must log it again with the same slice, set,
+    // way and syndrome, because nothing has written it since
+    task expect_recapture(int cls, bit [31:0] first[4], int port, lhn_opcode_e op, lhn_laddr_t line,
+                          output bit [31:0] regs[4], output bit [31:0] count);
+      bit [31:0] status;
+      lhn_rn_op  o;
+      write_reg(REG_ERR_STATUS, 32'(1) << cls);
+      read_capture(cls, regs);
+      check(regs[3][31] == 1'b0, $sformatf("CAPTURE_INFO[%0d] %08h stays valid after the status clear", cls, regs[3]));
+      run_op(port, op, line, o);
+      read_reg(REG_ERR_STATUS, status);
+      check(status[cls], $sformatf("class %0d not logged again by a second read of the entry in error", cls));
+      read_capture(cls, regs);
+      read_reg(err_count(cls), count);
+      check(regs[3][31] && regs[2][17:0] == first[2][17:0] && regs[3][7:0] == first[3][7:0],
+            $sformatf("class %0d captured LOC %08h INFO %08h on a second read, first LOC %08h INFO %08h", cls,
+                      regs[2], regs[3], first[2], first[3]));
+      check(int'(regs[2][24:20]) == port && {regs[1][15:0], regs[0]} == lhn_addr_of(line),
+            $sformatf("class %0d captured port %0d address %012h on a second read, expected port %0d with %0s", cls,
+                      regs[2][24:20], {regs[1][15:0], regs[0]}, port, lhn_addr_str(line)));
+    endtask
+
+    // Snoop filter entry: a lookup of its set after the entry was written with
+    // the injection. A line takes the lowest invalid way of its SF set, so the
+    // first line of an empty set is in way 0. An uncorrectable entry loses its
+    // line: the holder keeps a copy that the SF no longer records, a later
+    // request for the line proceeds as in state I, and the holder's eviction
+    // is answered as from a non-holder.
     task err_sf(bit uncorrectable);
-      lhn_laddr_t   lines[5];
+      lhn_laddr_t   lines[7];
       lhn_capture_t exp;
       bit [31:0]    first[4];
       bit [31:0]    count;
       int           cls;
+      int           prior;
       cls = uncorrectable ? int'(ERR_SF_UNCORR) : int'(ERR_SF_CORR);
       foreach (lines[k]) lines[k] = lhn_make_line(1, {3'h0, 11'h2D1}, 28'h0B00 + 28'(k));
       expect_no_error(cls);
       if (!uncorrectable) write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
 
+      // First event, in way 0
       inject(0, uncorrectable, 1);
       do_op(4, OP_RD_SHARED, lines[0]);
       expect_injected();
+      if (uncorrectable) env.ref_home.sf_lost(lines[0]);
       do_op(5, OP_RD_SHARED, lines[uncorrectable ? 1 : 0]);
-      exp = capture_of(-1, 1, int'(lines[0][10:0]), 1'b1, -1, int'(OP_RD_SHARED), -1, 7);
+      exp = ecc_capture_of(-1, 1, int'(lines[0][10:0]), 0, -1, int'(OP_RD_SHARED), ECC_SF, uncorrectable);
       expect_error(cls, exp, 1, '0, first, count);
       expect_reader(cls, first, '{4, 5}, '{lines[0], lines[uncorrectable ? 1 : 0]});
 
-      // Second event, on another line of the set
+      // Second event. An uncorrectable one is found by a request for the
+      // line itself, which proceeds as in state I without a snoop.
       inject(0, uncorrectable, 1);
       do_op(6, OP_RD_SHARED, lines[2]);
       expect_injected();
-      do_op(7, OP_RD_SHARED, lines[uncorrectable ? 3 : 2]);
+      if (uncorrectable) begin
+        env.ref_home.sf_lost(lines[2]);
+        prior = hits("R1");
+        do_op(7, OP_RD_SHARED, lines[2]);
+        expect_row("R1", prior);
+      end else begin
+        do_op(7, OP_RD_SHARED, lines[2]);
+      end
       expect_capture_held(cls, first, count);
       clear_error(cls);
-      if (uncorrectable) reset_after_fatal(cls);
-      else foreach (lines[k]) release_line(lines[k]);
+
+      if (!uncorrectable) begin
+        // An entry in way 2 that no later request writes is logged by every
+        // lookup of its set
+        inject(0, 1'b0, 1);
+        do_op(8, OP_RD_SHARED, lines[3]);
+        expect_injected();
+        do_op(9, OP_RD_SHARED, lines[4]);
+        exp = ecc_capture_of(-1, 1, int'(lines[0][10:0]), 2, -1, int'(OP_RD_SHARED), ECC_SF, 1'b0);
+        expect_error(cls, exp, 1, '0, first, count);
+        expect_reader(cls, first, '{8, 9}, '{lines[3], lines[4]});
+        expect_recapture(cls, first, 10, OP_RD_SHARED, lines[5], first, count);
+        clear_error(cls);
+        foreach (lines[k]) release_line(lines[k]);
+        return;
+      end
+
+      // The holders of the lost lines evict them as non-holders, a new
+      // request for a lost line proceeds as in state I, and the invalidated
+      // ways log nothing more
+      prior = hits("E5");
+      evict_line(4, lines[0]);
+      evict_line(6, lines[2]);
+      check(hits("E5") >= prior + 2, $sformatf("evictions of lost lines reached row E5 %0d times, expected 2",
+                                               hits("E5") - prior));
+      case_row("R1", 8, OP_RD_SHARED, lines[0]);
+      do_op(9, OP_RD_SHARED, lines[3]);
+      do_op(10, OP_RD_UNIQUE, lines[2]);
+      foreach (lines[k]) release_line(lines[k]);
+      expect_no_error(cls);
+      env.readback();
+      reset_after_fatal(cls);
     endtask
 
     // SLC tag: a clean writeback fills a way with the injection, and a read
     // of the line looks the set up. An uncorrectable tag turns the read into
-    // a miss, which returns the same clean data from memory.
+    // a miss, which returns the same clean data from memory, and a dirty line
+    // whose tag is lost returns to the value in memory.
     task err_tag(bit uncorrectable);
-      lhn_laddr_t   lines[3];
+      lhn_laddr_t   lines[4];
       lhn_capture_t exp;
+      lhn_rn_op     o;
       bit [31:0]    first[4];
       bit [31:0]    count;
       int           cls;
+      int           prior;
       cls = uncorrectable ? int'(ERR_TAG_UNCORR) : int'(ERR_TAG_CORR);
       foreach (lines[k]) lines[k] = lhn_make_line(2, {4'h0, 10'h1B4}, 28'h0C00 + 28'(k));
       expect_no_error(cls);
       if (!uncorrectable) write_reg(REG_IRQ_ENABLE, 32'h0000_000A | (32'(1) << cls));
 
       for (int k = 0; k < 2; k++) begin
-        lhn_rn_op o;
-        int       prior;
         do_op(1, OP_RD_SHARED, lines[k]);
         inject(1, uncorrectable, 2);
         prior = hits("E2");
         do_op(1, OP_WB_CLEAN, lines[k]);
         expect_row("E2", prior);
         expect_injected();
+        if (uncorrectable) env.ref_home.slc_lost(lines[k]);
         run_op(4 + k, OP_RD_SHARED, lines[k], o);
         check(o.rerr == 0 && o.rpoison == 0, "read after a tag error failed");
         if (k == 0) begin
-          exp = capture_of(longint'(lhn_addr_of(lines[0])), 2, int'(lines[0][9:0]), 1'b1, 4, int'(OP_RD_SHARED), -1, 7);
+          exp = ecc_capture_of(longint'(lhn_addr_of(lines[0])), 2, int'(lines[0][9:0]), -1, 4, int'(OP_RD_SHARED),
+                               ECC_TAG, uncorrectable);
           expect_error(cls, exp, 1, '0, first, count);
+
+          // A corrected tag stays in error, so a miss in its set logs it again
+          if (!uncorrectable) expect_recapture(cls, first, 8, OP_RD_SHARED, lines[3], first, count);
         end else begin
           expect_capture_held(cls, first, count);
         end
       end
+
+      if (uncorrectable) begin
+        // Dirty data under a lost tag is lost
+        do_op(1, OP_RD_UNIQUE, lines[2]);
+        store(1, lines[2]);
+        inject(1, 1'b1, 2);
+        prior = hits("E1");
+        do_op(1, OP_WB_DIRTY, lines[2]);
+        expect_row("E1", prior);
+        expect_injected();
+        env.ref_home.slc_lost(lines[2]);
+        run_op(6, OP_RD_SHARED, lines[2], o);
+        check(o.rerr == 0 && o.rpoison == 0, "read after a lost dirty tag failed");
+      end
       clear_error(cls);
-      if (uncorrectable) reset_after_fatal(cls);
-      else foreach (lines[k]) release_line(lines[k]);
+      if (!uncorrectable) begin
+        // A dirty writeback that hits the SLC is written into the hit way, so
+        // a data word corrupted by it is in the way of the line's tag
+        store(4, lines[0]);
+        inject(2, 1'b0, 2);
+        prior = hits("E1");
+        do_op(4, OP_WB_DIRTY, lines[0]);
+        expect_row("E1", prior);
+        expect_injected();
+        run_op(9, OP_RD_SHARED, lines[0], o);
+        exp = ecc_capture_of(longint'(lhn_addr_of(lines[0])), 2, int'(lines[0][9:0]), int'(first[2][15:12]), 9,
+                             int'(OP_RD_SHARED), ECC_DATA, 1'b0);
+        expect_error(int'(ERR_DATA_CORR), exp, 1, 32'(1) << cls, first, count);
+        foreach (lines[k]) release_line(lines[k]);
+        return;
+      end
+
+      // The set takes a clean line again, and the invalidated ways log nothing more
+      foreach (lines[k]) release_line(lines[k]);
+      do_op(8, OP_RD_SHARED, lines[3]);
+      case_row("E2", 8, OP_WB_CLEAN, lines[3]);
+      do_op(9, OP_RD_SHARED, lines[3]);
+      do_op(10, OP_RD_SHARED, lines[0]);
+      foreach (lines[k]) release_line(lines[k]);
+      expect_no_error(cls);
+      env.readback();
+      reset_after_fatal(cls);
     endtask
 
     // SLC data: a dirty writeback stores the line with its lowest word
@@ -1702,16 +1918,19 @@ package lhn_top_test_pkg;
       run_op(4, uncorrectable ? OP_RD_SHARED : OP_RD_UNIQUE, line, o);
       check(o.rerr == 0 && o.rpoison == (uncorrectable ? 2'b01 : 2'b00),
             $sformatf("read of the corrupted line returned poison %02b resp_err %02b", o.rpoison, o.rerr));
-      exp = capture_of(longint'(lhn_addr_of(line)), 3, int'(line[9:0]), 1'b1, 4, uncorrectable ? int'(OP_RD_SHARED) : int'(OP_RD_UNIQUE),
-                       -1, 8);
+      exp = ecc_capture_of(longint'(lhn_addr_of(line)), 3, int'(line[9:0]), -1, 4,
+                           uncorrectable ? int'(OP_RD_SHARED) : int'(OP_RD_UNIQUE), ECC_DATA, uncorrectable);
       expect_error(cls, exp, 1, '0, first, count);
       release_line(line);
 
-      // An uncorrectable word stays in error until it is written
+      // An uncorrectable word stays in error until it is written, so every
+      // read logs the same word again
       if (uncorrectable) begin
         run_op(5, OP_RD_SHARED, line, o);
         check(o.rpoison == 2'b01, $sformatf("second read of the poisoned word returned poison %02b", o.rpoison));
         expect_capture_held(cls, first, count);
+        release_line(line);
+        expect_recapture(cls, first, 6, OP_RD_SHARED, line, first, count);
         release_line(line);
       end
       clear_error(cls);
