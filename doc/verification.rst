@@ -352,7 +352,14 @@ The register and RAS tests are given in the following table.
 Each error class is provoked by its own test, which reads ERR_STATUS,
 IRQ_STATUS, ``hn_irq``, ERR_COUNT and the capture block over APB, checks
 that a second event leaves the capture unchanged, and clears the status and
-the counter. The tests are given in the following table.
+the counter. The syndrome of an ECC class must be one that the array's
+Hsiao code gives for one flipped bit of a code word (two for an
+uncorrectable error), computed by the testbench's own encoder. The captured
+way is checked where the architecture fixes it: a line takes the lowest
+invalid way of an empty SF set, and a dirty writeback that hits the SLC is
+written into the way of the line's tag. An entry or word that stays in
+error must be captured again with the same set, way and syndrome after its
+status bit is cleared. The tests are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -363,11 +370,17 @@ the counter. The tests are given in the following table.
      - Status
    * - err_sf_corr, err_sf_uncorr
      - Single or double injection into an SF entry, read by a later lookup
-       of its set. The uncorrectable case ends with a reset.
+       of its set. In the uncorrectable case the holder's copy is no longer
+       tracked, a later request for the line proceeds as in state I and the
+       holder's eviction is answered as row E5. Traffic on the set then
+       logs no further event, and the test ends with a reset.
      - planned
    * - err_tag_corr, err_tag_uncorr
      - Injection into the tag of a line written clean into the SLC, then a
-       read of the line
+       read of the line. An uncorrectable tag of a dirty line loses its
+       data, so the read returns the value in memory. In the correctable
+       case a data injection into a dirty writeback that hits the line is
+       captured in the tag's way.
      - planned
    * - err_data_corr, err_data_uncorr
      - Injection into the data of a dirty writeback, then reads. The
@@ -471,7 +484,11 @@ flops started from random values. They are given in the following table.
      - Requester and I/O traffic on shared lines
      - planned
    * - rand_errors
-     - Memory errors and ECC injection under traffic
+     - Memory errors and ECC injection under traffic. After a readback of
+       every line, each corrected class counts at least the SF or tag
+       injections made into its array, and its capture names an armed
+       slice, a line of the footprint with its set, and a single-bit
+       syndrome.
      - planned
    * - rand_maint
      - Range and full maintenance under traffic
