@@ -1931,12 +1931,14 @@ class lhn_ref_home;
   // line's value at home falls back to memory.
   function void slc_lost(lhn_laddr_t line);
     lhn_ref_line  rec;
+    lhn_ref_value memory_value;
     lhn_ref_value values[$];
     rec = get_line(line);
     if (rec.view.slc == SLC_DIRTY) begin
-      values.push_back(new(store.read(line)));
+      memory_value = new(store.read(line));
+      values.push_back(memory_value);
       set_home(rec, values);
-      if (chk != null) chk.revert(line, values[0]);
+      if (chk != null) chk.revert(line, memory_value);
     end
     slc_drop(rec);
   endfunction
