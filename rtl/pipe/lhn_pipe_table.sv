@@ -385,8 +385,10 @@ module lhn_pipe_table
         end
       end
 
+      // O2, O3: the snoop engine flags only forwards, so a ONCE answered
+      // without data is known by its missing data
       OP_READ_ONCE: begin
-        if (snoop.protocol_err) begin
+        if (snoop.protocol_err || !snoop.any_data) begin
           complete_row.sf = SF_FOLLOW_HOLDER;
         end
       end
