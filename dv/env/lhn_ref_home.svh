@@ -1008,7 +1008,7 @@ class lhn_ref_home;
     foreach (op.once_values[i]) legal.push_back(op.once_values[i]);
     ok = 1'b0;
     if (slverr) begin
-      if (mem_err_since(rec, op.start)) ok = 1'b1;
+      if (mem_err_since(rec, op.start) || op.once_failed) ok = 1'b1;
       foreach (legal[i]) if (legal[i].poison != 0 || legal[i].unknown != 0) ok = 1'b1;
       if (!ok) fail($sformatf("I/O read of line %0s answered SLVERR with no error or poison", lhn_addr_str(op.line)));
       return;
@@ -1635,11 +1635,17 @@ class lhn_ref_home;
 
       AK_IO_WRITE: effects_write(a, w, rec, own, mem_err, sf_i);
 
-      // The owner's data is a value of the line for every I/O read in flight
+      // The owner's data is a value of the line for every I/O read in flight.
+      // A ONCE answered without data fails the read, and the holder's SF
+      // state follows its reported state.
       AK_IO_READ: begin
         if (own != null && own.rsp.data_to_home) begin
           foreach (rec.io_reads[i]) rec.io_reads[i].once_values.push_back(value_of(own.data, own.poison));
           rec.view.hv[own.port] = after_state(a, w, own.port);
+        end else if (own != null && own.resp_seen) begin
+          if (a.rop != null) a.rop.once_failed = 1'b1;
+          if (after_state(a, w, own.port) == HV_I) rec.view.remove(own.port);
+          else rec.view.hv[own.port] = after_state(a, w, own.port);
         end
       end
 

@@ -208,6 +208,7 @@ class lhn_io_rop;
   lhn_laddr_t   line;
   longint       start;
   bit           ended;
+  bit           once_failed;
   lhn_ref_value once_values[$];
 endclass
 
