@@ -289,19 +289,19 @@ module lhn_pipe_table
         end
       end
 
-      // Back-invalidation
+      // Back-invalidation. The way stays valid until the completion pass, because
+      // a claiming lookup would otherwise take it while the holders still have the line.
       OP_BINV: begin
         case (sf_state)
           SF_S: begin
             // B1
-            lookup_row.snoop = SNOOP_INV_ALL;
-            lookup_row.sf    = SF_INVALIDATE;
+            lookup_row.snoop    = SNOOP_INV_ALL;
+            lookup_row.complete = COMPLETE_YES;
           end
           SF_O, SF_U: begin
             // B2, B3
             lookup_row.snoop    = SNOOP_INV_DATA_ALL;
             lookup_row.data     = DATA_SNOOP;
-            lookup_row.sf       = SF_INVALIDATE;
             lookup_row.slc      = SLC_HOLD;
             lookup_row.complete = COMPLETE_YES;
           end
@@ -401,8 +401,9 @@ module lhn_pipe_table
         end
       end
 
-      // B2, B3: dirty data from the holder
+      // B1 to B3: the way is freed, and dirty data from the holder is placed
       OP_BINV: begin
+        complete_row.sf = SF_INVALIDATE;
         if (snoop.any_data) begin
           complete_row.slc = SLC_FILL_DIRTY;
         end
