@@ -1055,9 +1055,10 @@ module tb_pipe;
     txn[entry].sf_final = next;
 
     // A way that the lookup itself leaves invalid is free at once in the array, though it
-    // stays locked until the entry ends. Forwards and memory errors write in the completion.
+    // stays locked until the entry ends. Forwards, back-invalidations and memory errors
+    // write in the completion.
     if ((next.state == SF_I) && !txn[entry].mem_err &&
-        !(e.row inside {ROW_R3, ROW_R4, ROW_R7, ROW_R9, ROW_O2, ROW_O3})) begin
+        !(e.row inside {ROW_R3, ROW_R4, ROW_R7, ROW_R9, ROW_O2, ROW_O3, ROW_B1, ROW_B2, ROW_B3})) begin
       sf_way_of[line] = -1;
     end
 

@@ -419,6 +419,7 @@ package tb_pipe_ref_pkg;
         e.snoop = 1;
         e.snoop_opcode = SNP_INV;
         e.targets = sf.holders;
+        e.complete = 1;
       end
       ROW_B2, ROW_B3, ROW_I2, ROW_I3: begin
         e.snoop = 1;
