@@ -2689,7 +2689,7 @@ package lhn_top_test_pkg;
         check(after_count == before_count + 1, $sformatf("delay %0d: PROTO_COUNT[2] %0d -> %0d", delay,
                                                          before_count, after_count));
         env.apb_read(REG_ERR_STATUS, status, err);
-        if (status[ERR_PROTOCOL]) begin
+        if (status[5'(ERR_PROTOCOL)]) begin
           kept++;
           read_counter(capture(int'(ERR_PROTOCOL), REG_CAPTURE_INFO), info);
           check(info[31] && info[7:0] == 8'h01, $sformatf("delay %0d: capture info %08h", delay, info));
