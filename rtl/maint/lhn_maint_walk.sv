@@ -276,7 +276,12 @@ module lhn_maint_walk
   assign next_upper = {1'b0, base_upper} + 1'b1;
   assign limit_last = limit_q - 1'b1;
   assign last_upper = limit_last[LINE_ADDR_WIDTH-1:BANK_WIDTH];
-  assign prior_upper = last_upper - 1'b1;
+
+  // The four lines before the limit's are found from the limit itself, so
+  // that no second carry chain follows the first
+  assign prior_upper = limit_q[LINE_ADDR_WIDTH-1:BANK_WIDTH] -
+                       ((limit_q[BANK_WIDTH-1:0] == '0) ? UpperWidth'(2) : UpperWidth'(1));
+
   assign base_bank = strap_slice_id ^ fold_upper(base_upper);
   assign next_bank = strap_slice_id ^ fold_upper(next_upper[UpperWidth-1:0]);
   assign last_bank = strap_slice_id ^ fold_upper(last_upper);
