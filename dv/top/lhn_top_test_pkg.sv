@@ -2844,7 +2844,7 @@ package lhn_top_test_pkg;
       int                      walked;
       int                      bound;
       clean_page = {28'h0_0A31 + 28'(rng.below(64)), 8'(rng.below(256)), 6'h0};
-      dirty_page = clean_page + 42'(64 * (3 + rng.below(8)));
+      dirty_page = clean_page + 42'(64 * (3 + int'(rng.below(8))));
 
       foreach (clean_states[k]) setup(clean_page + 42'(3 + 17 * k), clean_states[k]);
       foreach (dirty_states[k]) setup(dirty_page + 42'(1 + 11 * k), dirty_states[k]);
@@ -2864,7 +2864,7 @@ package lhn_top_test_pkg;
       end
       $display("clean page %0s: %0d cycles, bound %0d, progress %0d of %0d", lhn_addr_str(clean_page), cycles,
                bound + 16, status[24:12], walked);
-      check(cycles <= longint'(bound + 16), $sformatf("page clean took %0d cycles, more than %0d", cycles, bound + 16));
+      check(cycles <= longint'(bound) + 16, $sformatf("page clean took %0d cycles, more than %0d", cycles, bound + 16));
       check(int'(status[24:12]) == walked, $sformatf("PROGRESS %0d, %0d set indices expected", status[24:12], walked));
 
       maint_timed(MAINT_CLEAN, dirty_page, dirty_page + 42'd64, cycles, status);
