@@ -2843,8 +2843,10 @@ package lhn_top_test_pkg;
       int                      groups;
       int                      walked;
       int                      bound;
+      int                      page_step;
       clean_page = {28'h0_0A31 + 28'(rng.below(64)), 8'(rng.below(256)), 6'h0};
-      dirty_page = clean_page + 42'(64 * (3 + int'(rng.below(8))));
+      page_step  = 64 * (3 + int'(rng.below(8)));
+      dirty_page = clean_page + 42'(page_step);
 
       foreach (clean_states[k]) setup(clean_page + 42'(3 + 17 * k), clean_states[k]);
       foreach (dirty_states[k]) setup(dirty_page + 42'(1 + 11 * k), dirty_states[k]);
