@@ -486,25 +486,13 @@ is lost.
 Maintenance runs on all four slices at once, each with its own walker
 (``lhn_maint_walk``) and the two maintenance entries of its tracker, so it
 never takes a general, eviction or back-invalidation entry. Each slice walks
-its SLC set indices in groups of four, one index per bank, under one hold
-per group. For index t the walker issues two walk passes, one reading SLC
-set t with SF set t and one reading SF set t + 1,024. The four first passes
-of a group go before its four second passes, so each second pass finds its
-set already out of the hazard stages and the group takes 14 cycles on an
-idle slice. The pipeline gives a walk pass no table row and hands the
-corrected ways it read to the walker in P3.
-
-A FLUSH walks all 256 groups from group 0. For a range the walker first
-finds the slice's first and last lines of the range, in two cycles after the
-start. Every aligned four lines hold one line of each slice, at the bank
-given by the slice number XOR the fold of the upper address bits, so the
-first line lies in the base's four lines or the next four, and the last line
-in the four lines of the limit or the four before. Two folds and a compare
-pick each of them, and no search is needed. The walk then runs from the
-first line's group to the last line's, wrapping, and ends when its count of
-walked indices reaches four times the number of groups. A slice with no line
-in the range goes straight to the drain. The edge groups are walked whole,
-so up to three indices at each end are read without a line of the range.
+its 1,024 SLC set indices in 256 groups of four, one index per bank, under
+one hold per group. For index t the walker issues two walk passes, one
+reading SLC set t with SF set t and one reading SF set t + 1,024. The four
+first passes of a group go before its four second passes, so each second
+pass finds its set already out of the hazard stages and the group takes 14
+cycles on an idle slice. The pipeline gives a walk pass no table row and
+hands the corrected ways it read to the walker in P3.
 
 The hold stops the lookups of the group in the tracker. Entries of the group
 that have already looked up may still issue their completion passes, and
@@ -526,7 +514,7 @@ which links it as a CLEAN or CLEAN_INV entry behind any older entry of its
 line. The next group starts once the lists are empty, while the last
 entries are still running.
 
-When every group has been walked and both maintenance entries are free, the
+When every index has been walked and both maintenance entries are free, the
 walker marks the drain set of the memory interface, which holds every write
 table entry then valid (each line in the write-back buffer has one) and
 loses each entry as its B response is taken. The slice reports done when the

@@ -2150,54 +2150,32 @@ write. While BUSY is 1 the maintenance registers cannot be written (section
 START. A write of START = 1 in that time is answered with an error and sets
 REFUSED.
 
-Each slice walks its SLC set indices in groups of four consecutive indices,
-one in each bank. For set index t it reads SLC set t and SF sets t and
-t + 1,024, and makes one maintenance transaction for each line found there
-that lies in the range. CLEAN takes every dirty SLC line and every SF line
-in state O or U. CLEAN_INV and FLUSH take every valid line. A line found in
-both the SLC and the SF gets two transactions, and the second finds nothing
-left to do. Section 8.6 gives the effect of the CLEAN and CLEAN_INV
-transactions on each line, and section 9 their ordering against other
-traffic.
-
-FLUSH walks all 256 groups, starting with indices 0 to 3. CLEAN and
-CLEAN_INV walk only the groups that the slice's lines in the range can map
-to. A slice's first and last lines are the lowest and highest lines of the
-range that the slice hash maps to that slice. The slice walks from the group
-of its first line's set index to the group of its last line's, in increasing
-order and wrapping from index 1,023 to index 0. It walks all 256 groups,
-starting with the group of its first line, when the two lines are at least
-1,024 lines apart or when the last line's set index lies below the first
-line's in the same group. A slice that has no line in the range walks no
-group. For example, a range of one 4 KiB page walks 16 groups in each slice,
-and a range of one line walks one group in its own slice and none in the
-others. PROGRESS counts four set indices for each group walked, so it ends
-at four times the number of groups walked in the four slices.
+Each slice walks its 1,024 SLC set indices in groups of four consecutive
+indices, one in each bank, starting with indices 0 to 3. For set index t it
+reads SLC set t and SF sets t and t + 1,024, and makes one maintenance
+transaction for each line found there that lies in the range. CLEAN takes
+every dirty SLC line and every SF line in state O or U. CLEAN_INV and FLUSH
+take every valid line. A line found in both the SLC and the SF gets two
+transactions, and the second finds nothing left to do. Section 8.6 gives the
+effect of the CLEAN and CLEAN_INV transactions on each line, and section 9
+their ordering against other traffic.
 
 Requests to the set indices of a group wait before their lookup from the
 start of the group's walk until its sets have been read. The sets are read
 only once every request that had already looked up in the group has
 finished, so a line on its way between the SLC and a private cache is found
-where it lands. Requests to the other set indices keep flowing. A request
-has finished when its transaction has ended at the home, which for a read
-or an upgrade includes the requester's COMP_ACK and for a request that
-snooped includes every snoop response. The wait is therefore bounded only
-while every requester answers its snoops and sends COMP_ACK in bounded time.
-A requester that never sends a COMP_ACK that it owes stops the walk, and the
-lookups of the held group, until reset.
+where it lands. Requests to the other set indices keep flowing.
 
 The walk uses two pipeline passes per set index, the four first passes of a
 group followed by its four second passes. A walk pass takes an issue cycle
 that no request uses and that the pipeline's set and bank rules allow. A
 walk pass that has waited three cycles for one stops the issue of requests
 until it has gone, which takes at most three cycles. A slice therefore walks
-at most four set indices in 14 cycles. A slice without traffic or lines to
-clean finishes a walk of G groups in 14 × G to 14 × G + 100 cycles after the
-start, which is 3,584 to 3,684 cycles for all 256 groups and 224 to 324
-cycles for one 4 KiB page.
+at most four set indices in 14 cycles, and a slice without traffic or lines
+to clean finishes a walk of all 1,024 set indices in 3,584 to 3,684 cycles.
 
 A slice clears its SLICE_BUSY bit and sets its SLICE_DONE bit when it has
-walked its groups, every transaction it made has finished, and every
+walked every set index, every transaction it made has finished, and every
 memory write that was in its write-back buffer or write table at that moment
 has received its B response. ERR_STATUS.MAINT_DONE is set in the cycle in
 which DONE becomes 1.

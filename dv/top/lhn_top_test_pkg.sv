@@ -424,7 +424,6 @@ package lhn_top_test_pkg;
         "err_mem_read_one_beat_write": err_mem_read_one_beat_write();
         "err_atomic_poisoned_operand": err_atomic_poisoned_operand();
         "dt_read_once_reuse":     dt_read_once_reuse();
-        "maint_range_page":       maint_range_page();
         default: begin
           fail($sformatf("no test named %0s", test));
           $fatal(1, "unknown test");
@@ -3407,114 +3406,6 @@ package lhn_top_test_pkg;
                         beats[k], o.rerr, o.rpoison));
         release_line(line);
       end
-    endtask
-
-    // -------------------------------------------------------------------------
-    // Maintenance of a small range
-    // -------------------------------------------------------------------------
-
-    // Groups of four set indices that a slice walks for a range, from the
-    // group of its first line in the range to that of its last, wrapping, and
-    // every group for a range of at least the index space or one whose indices
-    // wrap inside one group. The lines are found by a search here.
-    function int range_groups(int slice, lhn_laddr_t base, lhn_laddr_t limit);
-      longint first;
-      longint last;
-      int     first_set;
-      int     last_set;
-      first = -1;
-      last  = -1;
-      for (longint line = longint'(base); line < longint'(limit) && line < longint'(base) + 8; line++) begin
-        if (map_slice(LINE_ADDR_WIDTH'(line)) == slice) begin
-          first = line;
-          break;
-        end
-      end
-      for (longint line = longint'(limit) - 1; line >= longint'(base) && line >= longint'(limit) - 8; line--) begin
-        if (map_slice(LINE_ADDR_WIDTH'(line)) == slice) begin
-          last = line;
-          break;
-        end
-      end
-      if (first < 0) return 0;
-      first_set = int'(first % longint'(SLC_SETS));
-      last_set  = int'(last % longint'(SLC_SETS));
-      if ((last - first >= longint'(SLC_SETS)) || ((first_set / 4 == last_set / 4) && (last_set < first_set))) begin
-        return SLC_SETS / 4;
-      end
-      return ((last_set / 4 - first_set / 4 + SLC_SETS / 4) % (SLC_SETS / 4)) + 1;
-    endfunction
-
-    // Starts an operation and reads MAINT_STATUS back to back until DONE,
-    // giving the cycles from the end of the START write to the DONE read
-    task maint_timed(lhn_maint_op_e op, lhn_laddr_t base, lhn_laddr_t limit, output longint cycles,
-                     output bit [APB_DATA_WIDTH-1:0] status);
-      bit                err;
-      bit [PA_WIDTH-1:0] base_addr;
-      bit [PA_WIDTH-1:0] limit_addr;
-      longint            start;
-      base_addr  = lhn_addr_of(base);
-      limit_addr = lhn_addr_of(limit);
-      env.ref_home.maint_touch(base, limit, op == MAINT_FLUSH);
-      env.apb_write(REG_MAINT_BASE_LO, base_addr[31:0], err);
-      env.apb_write(REG_MAINT_BASE_HI, {16'h0, base_addr[47:32]}, err);
-      env.apb_write(REG_MAINT_LIM_LO, limit_addr[31:0], err);
-      env.apb_write(REG_MAINT_LIM_HI, {16'h0, limit_addr[47:32]}, err);
-      env.apb_write(REG_MAINT_CTRL, 32'h10 | 32'(op), err);
-      check(!err, "maintenance start refused");
-      start = lhn_clock::now;
-      status = '0;
-      for (int i = 0; i < 100000 && !status[1]; i++) env.apb_read(REG_MAINT_STATUS, status, err);
-      cycles = lhn_clock::now - start;
-      check(status[1] && !status[0], $sformatf("maintenance did not finish, status %08h", status));
-      env.ref_home.maint_touch(base, limit, op == MAINT_FLUSH);
-    endtask
-
-    // A CLEAN of one 4 KiB page that holds only clean lines is timed against
-    // 14 cycles a group plus 100 per slice, with 16 cycles more for the START
-    // write and the last status read. A CLEAN of a page with dirty lines then
-    // must leave memory as the reference model holds it.
-    task maint_range_page();
-      string                   clean_states[4] = '{"S", "SLC_CLEAN", "S_SLC_CLEAN", "S"};
-      string                   dirty_states[6] = '{"UM", "SLC_DIRTY", "O", "S_SLC_DIRTY", "O3", "UE"};
-      lhn_laddr_t              clean_page;
-      lhn_laddr_t              dirty_page;
-      lhn_laddr_t              line;
-      longint                  cycles;
-      bit [APB_DATA_WIDTH-1:0] status;
-      int                      groups;
-      int                      walked;
-      int                      bound;
-      int                      page_step;
-      clean_page = {28'h0_0A31 + 28'(rng.below(64)), 8'(rng.below(256)), 6'h0};
-      page_step  = 64 * (3 + int'(rng.below(8)));
-      dirty_page = clean_page + 42'(page_step);
-
-      foreach (clean_states[k]) setup(clean_page + 42'(3 + 17 * k), clean_states[k]);
-      foreach (dirty_states[k]) setup(dirty_page + 42'(1 + 11 * k), dirty_states[k]);
-      line = dirty_page - 1;
-      setup(line, "SLC_DIRTY");
-      line = dirty_page + 64;
-      setup(line, "UM");
-      env.wait_cycles(50);
-
-      maint_timed(MAINT_CLEAN, clean_page, clean_page + 42'd64, cycles, status);
-      bound  = 0;
-      walked = 0;
-      for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        groups = range_groups(slice, clean_page, clean_page + 42'd64);
-        walked += 4 * groups;
-        if (14 * groups + 100 > bound) bound = 14 * groups + 100;
-      end
-      $display("clean page %0s: %0d cycles, bound %0d, progress %0d of %0d", lhn_addr_str(clean_page), cycles,
-               bound + 16, status[24:12], walked);
-      check(cycles <= longint'(bound) + 16, $sformatf("page clean took %0d cycles, more than %0d", cycles, bound + 16));
-      check(int'(status[24:12]) == walked, $sformatf("PROGRESS %0d, %0d set indices expected", status[24:12], walked));
-
-      maint_timed(MAINT_CLEAN, dirty_page, dirty_page + 42'd64, cycles, status);
-      $display("dirty page %0s: %0d cycles", lhn_addr_str(dirty_page), cycles);
-      check(hits("C2") > 0 || hits("C3") > 0, "no clean transaction reached rows C2 or C3");
-      check_memory_clean(dirty_page, dirty_page + 42'd64, 1'b0);
     endtask
 
   endclass

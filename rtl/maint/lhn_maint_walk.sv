@@ -6,9 +6,8 @@
 module lhn_maint_walk
   import lhn_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic [SLICE_ID_WIDTH-1:0] strap_slice_id,
+    input logic clk,
+    input logic rst_n,
 
     // Operation, range and start from the configuration block
     // Only the maintenance fields of the configuration are read here
@@ -58,8 +57,6 @@ module lhn_maint_walk
   localparam logic [WaitWidth-1:0] StallAfter = WaitWidth'(3);
   localparam logic [SLC_SET_WIDTH:0] LastWalked = (SLC_SET_WIDTH + 1)'(SLC_SETS);
   localparam logic [BANK_WIDTH-1:0] LastBank = BANK_WIDTH'(NUM_BANKS - 1);
-  localparam int unsigned UpperWidth = LINE_ADDR_WIDTH - BANK_WIDTH;
-  localparam int unsigned SpanWidth = LINE_ADDR_WIDTH + 1;
 
   typedef enum logic [3:0] {
     WALK_IDLE    = 4'd0,
@@ -69,9 +66,7 @@ module lhn_maint_walk
     WALK_CAPTURE = 4'd4,
     WALK_EMIT    = 4'd5,
     WALK_FINISH  = 4'd6,
-    WALK_DRAIN   = 4'd7,
-    WALK_ENDS    = 4'd8,
-    WALK_BOUND   = 4'd9
+    WALK_DRAIN   = 4'd7
   } walk_state_e;
 
   walk_state_e                                                            state_q;
@@ -82,9 +77,6 @@ module lhn_maint_walk
   logic          [     GroupWidth-1:0]                                    group_q;
   logic          [      PassWidth-1:0]                                    pass_q;
   logic          [    SLC_SET_WIDTH:0]                                    walked_q;
-  logic          [    SLC_SET_WIDTH:0]                                    target_q;
-  logic          [      SpanWidth-1:0]                                    first_line_q;
-  logic          [LINE_ADDR_WIDTH-1:0]                                    last_line_q;
   logic                                                                   done_q;
   logic          [      WaitWidth-1:0]                                    wait_q;
   logic          [                1:0]                                    issued_q;
@@ -102,26 +94,6 @@ module lhn_maint_walk
   logic                                                                   capture_high;
   logic                                                                   capture_last;
   logic                                                                   finish_ready;
-
-  logic          [     UpperWidth-1:0]                                    base_upper;
-  logic          [       UpperWidth:0]                                    next_upper;
-  logic          [LINE_ADDR_WIDTH-1:0]                                    limit_last;
-  logic          [     UpperWidth-1:0]                                    last_upper;
-  logic          [     UpperWidth-1:0]                                    prior_upper;
-  logic          [     BANK_WIDTH-1:0]                                    base_bank;
-  logic          [     BANK_WIDTH-1:0]                                    next_bank;
-  logic          [     BANK_WIDTH-1:0]                                    last_bank;
-  logic          [     BANK_WIDTH-1:0]                                    prior_bank;
-  logic          [      SpanWidth-1:0]                                    first_line;
-  logic          [LINE_ADDR_WIDTH-1:0]                                    last_line;
-  logic          [      SpanWidth-1:0]                                    span;
-  logic          [     GroupWidth-1:0]                                    first_group;
-  logic          [     GroupWidth-1:0]                                    last_group;
-  logic                                                                   slice_empty;
-  logic                                                                   slice_full;
-  logic          [     GroupWidth-1:0]                                    group_span;
-  logic          [       GroupWidth:0]                                    group_count;
-  logic          [    SLC_SET_WIDTH:0]                                    slice_target;
 
   logic          [     GroupWidth-1:0]                                    list_group_q;
   logic          [      NUM_BANKS-1:0][  SLC_WAYS-1:0][SLC_TAG_WIDTH-1:0] slc_tag_q;
@@ -182,17 +154,9 @@ module lhn_maint_walk
     state_d = state_q;
     case (state_q)
       WALK_IDLE: begin
-        if (start && range_empty) begin
-          state_d = WALK_FINISH;
-        end else if (start) begin
-          state_d = (cfg_maint_cfg.maint_op == MAINT_FLUSH) ? WALK_SETTLE : WALK_ENDS;
+        if (start) begin
+          state_d = range_empty ? WALK_FINISH : WALK_SETTLE;
         end
-      end
-      WALK_ENDS: begin
-        state_d = WALK_BOUND;
-      end
-      WALK_BOUND: begin
-        state_d = slice_empty ? WALK_FINISH : WALK_SETTLE;
       end
       // The window report of the held group arrives one cycle after the hold
       WALK_SETTLE: begin
@@ -215,7 +179,7 @@ module lhn_maint_walk
       end
       WALK_EMIT: begin
         if (!any_pending) begin
-          state_d = (walked_q == target_q) ? WALK_FINISH : WALK_SETTLE;
+          state_d = (walked_q == LastWalked) ? WALK_FINISH : WALK_SETTLE;
         end
       end
       WALK_FINISH: begin
@@ -240,7 +204,6 @@ module lhn_maint_walk
       group_q  <= '0;
       pass_q   <= '0;
       walked_q <= '0;
-      target_q <= '0;
       done_q   <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -250,11 +213,7 @@ module lhn_maint_walk
       if (start) begin
         group_q  <= '0;
         walked_q <= '0;
-        target_q <= LastWalked;
         done_q   <= 1'b0;
-      end else if (state_q == WALK_BOUND) begin
-        group_q  <= first_group;
-        target_q <= slice_target;
       end else if ((state_q == WALK_CAPTURE) && capture_last) begin
         group_q  <= group_q + 1'b1;
         walked_q <= walked_q + (SLC_SET_WIDTH + 1)'(NUM_BANKS);
@@ -263,58 +222,6 @@ module lhn_maint_walk
       end
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Groups of a range walk
-  // ---------------------------------------------------------------------------
-
-  // Every aligned four lines hold one line of each slice, at bank
-  // slice ^ fold(upper bits), so the slice's first line in the range lies in
-  // the base's four lines or the next four, and its last in the limit's or the
-  // four before
-  assign base_upper = base_q[LINE_ADDR_WIDTH-1:BANK_WIDTH];
-  assign next_upper = {1'b0, base_upper} + 1'b1;
-  assign limit_last = limit_q - 1'b1;
-  assign last_upper = limit_last[LINE_ADDR_WIDTH-1:BANK_WIDTH];
-
-  // The four lines before the limit's are found from the limit itself, so
-  // that no second carry chain follows the first
-  assign prior_upper = limit_q[LINE_ADDR_WIDTH-1:BANK_WIDTH] -
-                       ((limit_q[BANK_WIDTH-1:0] == '0) ? UpperWidth'(2) : UpperWidth'(1));
-
-  assign base_bank = strap_slice_id ^ fold_upper(base_upper);
-  assign next_bank = strap_slice_id ^ fold_upper(next_upper[UpperWidth-1:0]);
-  assign last_bank = strap_slice_id ^ fold_upper(last_upper);
-  assign prior_bank = strap_slice_id ^ fold_upper(prior_upper);
-
-  assign first_line = (base_bank >= base_q[BANK_WIDTH-1:0]) ? {1'b0, base_upper, base_bank} :
-                                                              {next_upper, next_bank};
-  assign last_line  = (last_bank <= limit_last[BANK_WIDTH-1:0]) ? {last_upper, last_bank} :
-                                                                  {prior_upper, prior_bank};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_line_q <= '0;
-      last_line_q  <= '0;
-    end else if (state_q == WALK_ENDS) begin
-      first_line_q <= first_line;
-      last_line_q  <= last_line;
-    end
-  end
-
-  // From the first line's group to the last line's, wrapping. A range of at
-  // least the index space, or one whose indices wrap inside one group, takes
-  // every group.
-  assign span = {1'b0, last_line_q} - first_line_q;
-  assign first_group = first_line_q[SLC_SET_WIDTH-1:BANK_WIDTH];
-  assign last_group = last_line_q[SLC_SET_WIDTH-1:BANK_WIDTH];
-  assign group_span = last_group - first_group;
-  assign slice_empty = (first_line_q >= {1'b0, limit_q});
-  assign slice_full   = (span >= SpanWidth'(SLC_SETS)) ||
-                        ((group_span == '0) &&
-                         (last_line_q[BANK_WIDTH-1:0] < first_line_q[BANK_WIDTH-1:0]));
-  assign group_count = {1'b0, group_span} + 1'b1;
-  assign slice_target = slice_full ? LastWalked : {group_count, {BANK_WIDTH{1'b0}}};
 
   // ---------------------------------------------------------------------------
   // Issue hold
@@ -517,14 +424,5 @@ module lhn_maint_walk
   assign maint_cfg_busy = (state_q != WALK_IDLE);
   assign maint_cfg_done = done_q;
   assign maint_cfg_walked = walked_q;
-
-  function automatic logic [BANK_WIDTH-1:0] fold_upper(input logic [UpperWidth-1:0] upper);
-    logic [BANK_WIDTH-1:0] fold;
-    fold = '0;
-    for (int chunk = 0; chunk < UpperWidth / BANK_WIDTH; chunk++) begin
-      fold ^= upper[BANK_WIDTH*chunk+:BANK_WIDTH];
-    end
-    return fold;
-  endfunction
 
 endmodule
