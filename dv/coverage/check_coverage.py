@@ -145,8 +145,8 @@ class Exclusion:
             raise CheckError(f"{self.source}: lines must be *, N, N-M, /pattern/ or N-M/pattern/")
         # A branch entry may name one arm, as branch:cond_then
         self.kind, _, self.arm = kind.partition(":")
-        if self.kind not in ("line", "branch", "all", "cover") or (self.arm and self.kind != "branch"):
-            raise CheckError(f"{self.source}: type must be line, branch, branch:ARM, all or cover")
+        if self.kind not in ("line", "branch", "all", "cover", "known") or (self.arm and self.kind != "branch"):
+            raise CheckError(f"{self.source}: type must be line, branch, branch:ARM, all, cover or known")
         if not reason:
             raise CheckError(f"{self.source}: an exclusion needs a reason")
         self.removed = 0
@@ -285,12 +285,17 @@ def main():
     not_built = sorted(declared - seen_lines)
     unhit = []
     waived = []
+    known = []
     for (path, line, comment), count in sorted(covers.items()):
         text = source_line(cache, path, line)
         rule = next((rule for rule in exclusions if rule.matches("cover", path, line, text)), None)
+        known_rule = next((rule for rule in exclusions if rule.matches("known", path, line, text)), None)
         if rule is not None:
             rule.removed += 1
             waived.append((path, line, comment, count, rule))
+        elif known_rule is not None:
+            known_rule.removed += 1
+            known.append((path, line, comment, count, known_rule))
         elif count == 0:
             unhit.append((path, line, comment))
 
@@ -349,8 +354,16 @@ def main():
             print(f"coverage: the exclusion {rule.source} matches no point")
             status = 1
 
-    print(f"cover points: {len(covers) - len(unhit) - len(waived)} of {len(covers) - len(waived)} hit,"
-          f" {len(waived)} excluded")
+    known_unhit = sum(1 for item in known if item[3] == 0)
+    print(f"cover points: {len(covers) - len(unhit) - len(waived) - known_unhit} of {len(covers) - len(waived)} hit,"
+          f" {known_unhit} known not yet reached, {len(waived)} excluded")
+    # A known point that no test reaches yet is reported but does not fail the check
+    for path, line, comment, count, rule in known:
+        if count == 0:
+            print(f"coverage: known issue, cover point not yet reached: {path}:{line} {comment} ({rule.source})")
+        else:
+            print(f"coverage: known cover point now hit {count} times, its entry can go: {path}:{line} {comment}"
+                  f" ({rule.source})")
     for path, line, comment, count, rule in waived:
         print(f"coverage: cover point excluded, hit {count} times: {path}:{line} {comment} ({rule.source})")
     if not covers:
