@@ -438,7 +438,8 @@ sends INV_DATA to the owner and INV to the other holders, sends WR_GO once
 they have answered, and locks the hit way only. The completion pass that
 follows takes the hit way or a new way for the line and, when the owner
 answered without data, reads the base from the SLC or memory. The base is
-therefore never read beside an owner that may hold newer data.
+therefore never read beside an owner that may hold newer data. A partial
+write over a unique holder (row W4) takes the same completion pass.
 
 The old-value beat carries the poison of the base word, and resp_err with
 poison when the base came from a failed memory read. A poisoned operand
@@ -504,7 +505,9 @@ walk passes themselves are muxed into the pipeline in a cycle that the
 tracker leaves idle. After three cycles without one the walker stops the
 tracker's picks until its pass has gone, and two cycles after each walk pass
 it blocks the picks to the pass's bank, whose P1 read would meet the walk
-pass's P4 write.
+pass's P4 write. Walk passes also enter the tracker's history of recent
+passes, and while the walker waits to issue, the set of its next pass is
+kept out of the tracker's pick.
 
 The two reads of an index fill its candidate list of 48 lines (16 SLC ways
 and 32 SF ways), one list per bank. CLEAN keeps the dirty SLC lines and the

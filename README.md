@@ -50,13 +50,18 @@ software is [sw/lhn_regs.h](sw/lhn_regs.h).
 ```
 make lint      # lint of the shipped build
 make test      # unit and top-level tests, including the targets
+make coverage  # line, branch and cover point coverage of the test runs
 make elab      # synthesis read of the whole design
 make formal    # proofs of small units
 make mutants   # planted faults against their tests
 make model     # protocol model check, run outside CI
-make coverage  # line and branch coverage, run outside CI
 make synth     # synthesis of the full top, run outside CI
+make pnr       # layout of one unit, run outside CI
 ```
+
+CI runs `bash .ci/run`, which installs what it uses (ccache and gcc 14
+among them), runs the test stage with Verilator coverage and checks that
+coverage from the same runs.
 
 The tools that run each step, and their versions, are listed in
 [tools/README.rst](tools/README.rst).
@@ -77,9 +82,9 @@ corner of the reference flow. Open items are in
 | Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 3.95                    | bw_slc_hit    |
 | 16 RD_UNIQUE to one line, order and retries     | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line |
 | 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line_atomic |
-| Clock at the slow corner                        | 480 MHz (2,083 ps) | missed by 222 ps  | make synth    |
+| Clock at the slow corner                        | 480 MHz (2,083 ps) | missed by 49.7 ps | make synth    |
 
-The synthesis figures of the full top (1,753,342 cells, 2,540,746 um2) are
+The synthesis figures of the full top (1,946,223 cells, 2,568,124 um2) are
 given with their paths in [syn/README.rst](syn/README.rst).
 
 ## Layout
