@@ -40,7 +40,7 @@ for list in $$lists; do \
 done
 endef
 
-.PHONY: lint test elab model synth pnr mutants formal coverage clean
+.PHONY: lint test elab model synth pnr mutants formal coverage sweep clean
 
 # -----------------------------------------------------------------------------
 # CI targets
@@ -85,6 +85,15 @@ mutants:
 
 model:
 	$(MAKE) -C model
+
+# Random top-level tests on SEEDS seeds of CYCLES cycles each, a quarter of the
+# seeds also in the second simulator
+SEEDS  ?= 20
+CYCLES ?= 20000
+
+sweep:
+	LHN_SWEEP_SEEDS=$(SEEDS) LHN_SWEEP_CYCLES=$(CYCLES) LHN_TESTS="$(TESTS)" \
+	  LHN_SIM2_NAME="$(SIM2_NAME)" LHN_SIM2_RUN="$(SIM2_RUN)" dv/sweep.sh
 
 synth:
 	@if [[ ! -f $(SYNTH_RUN) ]]; then \
