@@ -28,6 +28,10 @@ module lhn_pipe_table
   // Decision table
   // ---------------------------------------------------------------------------
 
+  // A row that snoops holders out of the line leaves its SF way valid, and its
+  // completion pass frees the way after every answer. A claiming lookup would
+  // otherwise take the way while holders still have the line.
+
   always_comb begin
     lookup_row = ROW_NONE;
     case (opcode)
@@ -155,6 +159,7 @@ module lhn_pipe_table
               lookup_row.wait_ack     = 1'b0;
             end
             SF_I: begin
+              // U5
               lookup_row.resp = RESP_COMP_FAIL;
             end
           endcase
@@ -176,7 +181,7 @@ module lhn_pipe_table
               lookup_row.slc  = SLC_FILL_DIRTY;
             end
             OP_WB_CLEAN: begin
-              // E2, or E3 when the SLC lookup hits
+              // E2, E3 on an SLC hit
               lookup_row.resp = RESP_WR_GO;
               lookup_row.slc  = SLC_FILL_CLEAN;
             end
@@ -211,22 +216,21 @@ module lhn_pipe_table
           end
           SF_S: begin
             // W2
-            lookup_row.snoop = SNOOP_INV_ALL;
-            lookup_row.data  = DATA_BASE;
-            lookup_row.sf    = SF_INVALIDATE;
+            lookup_row.snoop    = SNOOP_INV_ALL;
+            lookup_row.data     = DATA_BASE;
+            lookup_row.complete = COMPLETE_YES;
           end
           SF_O: begin
             // W3, an O owner always returns its dirty data
-            lookup_row.snoop = SNOOP_INV_DATA_ALL;
-            lookup_row.data  = DATA_SNOOP;
-            lookup_row.sf    = SF_INVALIDATE;
+            lookup_row.snoop    = SNOOP_INV_DATA_ALL;
+            lookup_row.data     = DATA_SNOOP;
+            lookup_row.complete = COMPLETE_YES;
           end
           SF_U: begin
             // W4: u may answer without data, so the SLC way and any base read wait for
             // the completion pass, as in A4
             lookup_row.snoop    = SNOOP_INV_DATA_ALL;
             lookup_row.data     = DATA_SNOOP;
-            lookup_row.sf       = SF_INVALIDATE;
             lookup_row.slc      = SLC_HOLD;
             lookup_row.complete = COMPLETE_YES;
           end
@@ -243,18 +247,18 @@ module lhn_pipe_table
             lookup_row.slc  = SLC_FILL_DIRTY;
           end
           SF_S: begin
-            // A2
-            lookup_row.snoop = SNOOP_INV_ALL;
-            lookup_row.data  = DATA_BASE;
-            lookup_row.sf    = SF_INVALIDATE;
-            lookup_row.slc   = SLC_FILL_DIRTY;
+            // A2: the result is written in the last round, so the SLC way waits for the
+            // completion pass
+            lookup_row.snoop    = SNOOP_INV_ALL;
+            lookup_row.data     = DATA_BASE;
+            lookup_row.slc      = SLC_HOLD;
+            lookup_row.complete = COMPLETE_YES;
           end
           default: begin
             // A3, A4: the owner's answer decides the base, so the SLC way and any base
             // read wait for the completion pass
             lookup_row.snoop    = SNOOP_INV_DATA_ALL;
             lookup_row.data     = DATA_SNOOP;
-            lookup_row.sf       = SF_INVALIDATE;
             lookup_row.slc      = SLC_HOLD;
             lookup_row.complete = COMPLETE_YES;
           end
@@ -265,10 +269,12 @@ module lhn_pipe_table
       OP_WR_UNIQUE_FULL: begin
         lookup_row.resp = RESP_WR_GO;
         lookup_row.slc  = SLC_FILL_DIRTY;
-        if (sf_state != SF_I) begin
+        if (sf_state == SF_I) begin
+          // W5
+        end else begin
           // W6
-          lookup_row.snoop = SNOOP_INV_ALL;
-          lookup_row.sf    = SF_INVALIDATE;
+          lookup_row.snoop    = SNOOP_INV_ALL;
+          lookup_row.complete = COMPLETE_YES;
         end
       end
 
@@ -289,8 +295,7 @@ module lhn_pipe_table
         end
       end
 
-      // Back-invalidation. The way stays valid until the completion pass, because
-      // a claiming lookup would otherwise take it while the holders still have the line.
+      // Back-invalidation
       OP_BINV: begin
         case (sf_state)
           SF_S: begin
@@ -306,6 +311,7 @@ module lhn_pipe_table
             lookup_row.complete = COMPLETE_YES;
           end
           default: begin
+            // B0
           end
         endcase
       end
@@ -344,18 +350,17 @@ module lhn_pipe_table
             // I2, I3
             lookup_row.snoop    = SNOOP_INV_DATA_ALL;
             lookup_row.data     = DATA_SNOOP;
-            lookup_row.sf       = SF_INVALIDATE;
             lookup_row.slc      = SLC_HOLD;
             lookup_row.complete = COMPLETE_YES;
           end
           SF_S: begin
-            // I1 with holders
-            lookup_row.snoop = SNOOP_INV_ALL;
-            lookup_row.sf    = SF_INVALIDATE;
-            lookup_row.slc   = SLC_WRITEBACK_INV;
+            // I1 (S)
+            lookup_row.snoop    = SNOOP_INV_ALL;
+            lookup_row.slc      = SLC_HOLD;
+            lookup_row.complete = COMPLETE_YES;
           end
           default: begin
-            // I1
+            // I1 (I)
             lookup_row.slc = SLC_WRITEBACK_INV;
           end
         endcase
@@ -374,43 +379,97 @@ module lhn_pipe_table
     complete_row = ROW_NONE;
     case (opcode)
 
-      // Memory error, failed forward or the state that a forward leaves
-      OP_RD_SHARED, OP_RD_UNIQUE: begin
+      // Shared read
+      OP_RD_SHARED: begin
         if (mem_err) begin
+          // Memory error
           complete_row.sf = SF_REMOVE;
         end else if (snoop.protocol_err) begin
+          // Failed forward
           complete_row.sf = SF_FOLLOW_HOLDER;
         end else if (snoop.forwarded) begin
-          complete_row.sf = (opcode == OP_RD_SHARED) ? SF_FWD_SHARED_DONE : SF_UNIQUE;
+          // R3, R4
+          complete_row.sf = SF_FWD_SHARED_DONE;
         end
       end
 
-      // O2, O3: the snoop engine flags only forwards, so a ONCE answered
-      // without data is known by its missing data
+      // Unique read
+      OP_RD_UNIQUE: begin
+        if (mem_err) begin
+          // Memory error
+          complete_row.sf = SF_REMOVE;
+        end else if (snoop.protocol_err) begin
+          // Failed forward
+          complete_row.sf = SF_FOLLOW_HOLDER;
+        end else if (snoop.forwarded) begin
+          // R7, R9
+          complete_row.sf = SF_UNIQUE;
+        end
+      end
+
+      // Coherent read without caching. The snoop engine flags only forwards, so a
+      // ONCE answered without data is known by its missing data.
       OP_READ_ONCE: begin
         if (snoop.protocol_err || !snoop.any_data) begin
+          // Failed forward
           complete_row.sf = SF_FOLLOW_HOLDER;
+        end else begin
+          // O2, O3
         end
       end
 
-      // W4, A3, A4: owner data, else the SLC copy or memory, then the write
-      OP_WR_UNIQUE_PTL, OP_ATOMIC: begin
+      // Partial writes. An SF way lost to an uncorrectable error takes the W4 work.
+      OP_WR_UNIQUE_PTL: begin
+        complete_row.sf = SF_INVALIDATE;
+        case (sf_state)
+          SF_S, SF_O: begin
+            // W2, W3
+          end
+          default: begin
+            // W4: owner data, else the SLC copy or memory, then the write
+            complete_row.slc = SLC_FILL_DIRTY;
+            if (!snoop.any_data) begin
+              complete_row.data = DATA_BASE;
+            end
+          end
+        endcase
+      end
+
+      // Atomics
+      OP_ATOMIC: begin
+        complete_row.sf  = SF_INVALIDATE;
         complete_row.slc = SLC_FILL_DIRTY;
-        if (!snoop.any_data) begin
-          complete_row.data = DATA_BASE;
-        end
+        case (sf_state)
+          SF_S: begin
+            // A2
+          end
+          default: begin
+            // A3, A4
+            if (!snoop.any_data) begin
+              complete_row.data = DATA_BASE;
+            end
+          end
+        endcase
       end
 
-      // B1 to B3: the way is freed, and dirty data from the holder is placed
+      // Full-line write
+      OP_WR_UNIQUE_FULL: begin
+        // W6
+        complete_row.sf = SF_INVALIDATE;
+      end
+
+      // Back-invalidation
       OP_BINV: begin
+        // B1, B2, B3
         complete_row.sf = SF_INVALIDATE;
         if (snoop.any_data) begin
           complete_row.slc = SLC_FILL_DIRTY;
         end
       end
 
-      // C2, C3
+      // Maintenance clean
       OP_CLEAN: begin
+        // C2, C3
         if (snoop.any_data) begin
           complete_row.mem_write = 1'b1;
           complete_row.slc       = SLC_INVALIDATE;
@@ -419,8 +478,10 @@ module lhn_pipe_table
         end
       end
 
-      // I2, I3
+      // Maintenance clean and invalidate
       OP_CLEAN_INV: begin
+        // I1 (S), I2, I3
+        complete_row.sf = SF_INVALIDATE;
         if (snoop.any_data) begin
           complete_row.mem_write = 1'b1;
           complete_row.slc       = SLC_INVALIDATE;

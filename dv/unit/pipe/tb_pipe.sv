@@ -899,7 +899,7 @@ module tb_pipe;
                     (e.slc == SLC_FLUSH)) && (!r.slc_way_valid || (int'(r.slc_way) != slc_way_of[line]))) begin
       fail({where, ": SLC way of the hit not recorded"});
     end
-    if ((e.row inside {ROW_W4, ROW_A3, ROW_A4}) && !slc_hit && r.slc_way_valid)
+    if ((e.row inside {ROW_W4, ROW_A2, ROW_A3, ROW_A4}) && !slc_hit && r.slc_way_valid)
       fail({where, ": SLC way recorded on a miss before the owner answered"});
 
     // SF way recorded
@@ -1055,10 +1055,9 @@ module tb_pipe;
     txn[entry].sf_final = next;
 
     // A way that the lookup itself leaves invalid is free at once in the array, though it
-    // stays locked until the entry ends. Forwards, back-invalidations and memory errors
+    // stays locked until the entry ends. Rows with a completion pass and memory errors
     // write in the completion.
-    if ((next.state == SF_I) && !txn[entry].mem_err &&
-        !(e.row inside {ROW_R3, ROW_R4, ROW_R7, ROW_R9, ROW_O2, ROW_O3, ROW_B1, ROW_B2, ROW_B3})) begin
+    if ((next.state == SF_I) && !txn[entry].mem_err && !e.complete) begin
       sf_way_of[line] = -1;
     end
 
@@ -1130,8 +1129,11 @@ module tb_pipe;
         if (data) fill = predict_fill(line, pass_flight.lock.slc_lock);
       end
       OP_WR_UNIQUE_PTL, OP_ATOMIC: begin
-        fill = predict_fill(line, pass_flight.lock.slc_lock);
-        base_read = !data;
+        // W2 and W3 took their SLC way at lookup, and A2 read its base there
+        if (!(txn[entry].e.row inside {ROW_W2, ROW_W3})) begin
+          fill = predict_fill(line, pass_flight.lock.slc_lock);
+          base_read = !data && (txn[entry].e.row != ROW_A2);
+        end
       end
       OP_CLEAN, OP_CLEAN_INV: begin
         writeback = !data && ref_slc_valid[line] && ref_slc_dirty[line];
@@ -1204,7 +1206,10 @@ module tb_pipe;
         end
       end
       OP_WR_UNIQUE_PTL, OP_ATOMIC: begin
-        if (fill.hit || fill.new_way) begin
+        if (txn[entry].e.row inside {ROW_W2, ROW_W3}) begin
+          if (r.slc_fill || r.mem_write || pipe_da_req_valid || pipe_mem_wbb_alloc_valid)
+            fail({where, ": SLC work in the completion of a write that filled at lookup"});
+        end else if (fill.hit || fill.new_way) begin
           if (!r.slc_fill || r.mem_write) fail({where, ": written line not stored in the SLC"});
           if (!r.slc_way_valid || (int'(r.slc_way) != fill.way))
             fail($sformatf("%s: fill way %0d, expected %0d", where, r.slc_way, fill.way));
@@ -1243,10 +1248,7 @@ module tb_pipe;
           fail({where, ": work from a read completion"});
       end
     endcase
-    if (txn[entry].opcode != OP_BINV) begin
-      txn[entry].slc_way_valid = r.slc_way_valid;
-      txn[entry].slc_way = int'(r.slc_way);
-    end else if (r.slc_way_valid) begin
+    if (r.slc_way_valid) begin
       txn[entry].slc_way_valid = 1;
       txn[entry].slc_way = int'(r.slc_way);
     end

@@ -345,14 +345,28 @@ package tb_pipe_ref_pkg;
         e.via_buffer = 1;
         e.slc = SLC_WRITE_DIRTY;
       end
-      ROW_W2, ROW_A2: begin
+      // Every row that snoops holders out of the line frees its SF way in the
+      // completion pass, after every answer
+      ROW_W2: begin
         e.resp = RESP_WR_GO;
         e.snoop = 1;
         e.snoop_opcode = SNP_INV;
         e.targets = sf.holders;
         e.data = DATA_HOME;
         e.via_buffer = 1;
+        e.complete = 1;
         e.slc = SLC_WRITE_DIRTY;
+      end
+      ROW_A2: begin
+        // The result is written in the last round, so the SLC way is taken by the completion
+        e.resp = RESP_WR_GO;
+        e.snoop = 1;
+        e.snoop_opcode = SNP_INV;
+        e.targets = sf.holders;
+        e.data = DATA_HOME;
+        e.via_buffer = 1;
+        e.complete = 1;
+        e.slc = SLC_LOCK_HIT;
       end
       ROW_W3: begin
         e.resp = RESP_WR_GO;
@@ -361,6 +375,7 @@ package tb_pipe_ref_pkg;
         e.targets = own;
         e.inv_targets = sf.holders & ~own;
         e.data = DATA_SNOOP;
+        e.complete = 1;
         e.slc = SLC_WRITE_DIRTY;
       end
       ROW_W4: begin
@@ -394,6 +409,7 @@ package tb_pipe_ref_pkg;
         e.snoop = 1;
         e.snoop_opcode = SNP_INV;
         e.targets = sf.holders;
+        e.complete = 1;
         e.slc = SLC_WRITE_DIRTY;
       end
       ROW_O1: begin
@@ -442,10 +458,12 @@ package tb_pipe_ref_pkg;
         e.slc = SLC_LOCK_HIT;
       end
       ROW_I1: begin
+        // With holders the SLC copy is flushed by the completion, after the INVs
         e.targets = sf.holders;
         e.snoop = (e.targets != 0);
         e.snoop_opcode = SNP_INV;
-        e.slc = SLC_FLUSH;
+        e.complete = e.snoop;
+        e.slc = e.snoop ? SLC_LOCK_HIT : SLC_FLUSH;
       end
       default: begin
       end
