@@ -59,7 +59,9 @@ lint:
 	if [[ $$status -ne 0 ]]; then echo "lint: FAILED"; else echo "lint: clean"; fi; \
 	exit $$status
 
+# The decision table is compared with the message model's before any simulation
 test:
+	python3 model/check_table.py
 	LHN_SIMS="$(SIMS)" LHN_TESTS="$(TESTS)" LHN_SIM2_NAME="$(SIM2_NAME)" LHN_SIM2_RUN="$(SIM2_RUN)" \
 	  dv/run_tests.sh
 

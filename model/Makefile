@@ -14,13 +14,14 @@ TIMEOUT ?= 300
 # Runs
 # -----------------------------------------------------------------------------
 
-# The message model runs in four configurations set by its constants
-MSG_RUNS := cores classes io maint
+# The message model runs in five configurations set by its constants
+MSG_RUNS := cores classes io atomics maint
 
-cores_CONST   := NUM_CORES=3 IO_PORT=false MAINTENANCE=false TWO_CLASSES=false GEN_ENTRIES=1
-classes_CONST := NUM_CORES=2 IO_PORT=false MAINTENANCE=false TWO_CLASSES=true
-io_CONST      := NUM_CORES=2 IO_PORT=true  MAINTENANCE=false TWO_CLASSES=false
-maint_CONST   := NUM_CORES=2 IO_PORT=false MAINTENANCE=true  TWO_CLASSES=false GEN_ENTRIES=1
+cores_CONST   := NUM_CORES=3 IO_PORT=false ATOMICS=false MAINTENANCE=false TWO_CLASSES=false GEN_ENTRIES=1
+classes_CONST := NUM_CORES=2 IO_PORT=false ATOMICS=false MAINTENANCE=false TWO_CLASSES=true
+io_CONST      := NUM_CORES=2 IO_PORT=true  ATOMICS=false MAINTENANCE=false TWO_CLASSES=false
+atomics_CONST := NUM_CORES=2 IO_PORT=true  ATOMICS=true  MAINTENANCE=false TWO_CLASSES=false
+maint_CONST   := NUM_CORES=2 IO_PORT=false ATOMICS=false MAINTENANCE=true  TWO_CLASSES=false GEN_ENTRIES=1
 
 # The pipeline model runs with two ways per set, and with one way per set
 # so that the starvation rule and SLC bypass are reached
@@ -36,11 +37,15 @@ LOGS := $(addprefix $(BUILD)/,$(addsuffix .log,$(RUNS)))
 # Each verifier takes THREADS cores, so the runs go one after another
 .NOTPARALLEL:
 .SECONDARY:
-.PHONY: all clean
+.PHONY: all table clean
 
-all: $(LOGS)
+all: table $(LOGS)
 	@echo "model results:"
 	@cat $(addsuffix .result,$(basename $(LOGS)))
+
+# The RTL's decision and completion tables must match the message model's
+table:
+	python3 check_table.py
 
 # -----------------------------------------------------------------------------
 # Sources of each run

@@ -7,13 +7,16 @@
 -- Configuration
 -- -----------------------------------------------------------------------------
 
--- The Makefile sets NUM_CORES, IO_PORT, MAINTENANCE, TWO_CLASSES and
--- GEN_ENTRIES for each run.  TWO_CLASSES lets a requester have a general
--- and an eviction request outstanding on different lines.
+-- The Makefile sets NUM_CORES, IO_PORT, ATOMICS, MAINTENANCE, TWO_CLASSES
+-- and GEN_ENTRIES for each run.  TWO_CLASSES lets a requester have a general
+-- and an eviction request outstanding on different lines.  ATOMICS makes the
+-- I/O port issue READ_ONCE and ATOMIC only, since all four requests at once
+-- take more than the time limit.
 const
   NUM_CORES   : 3;
   NUM_LINES   : 2;
   IO_PORT     : true;
+  ATOMICS     : false;
   MAINTENANCE : true;
   TWO_CLASSES : false;
 
@@ -37,7 +40,7 @@ type
   State : enum { I, S, E, M, O, U };
 
   Op    : enum { RD_SHARED, RD_UNIQUE, UPGRADE, WB_DIRTY, WB_CLEAN, EVICT,
-                 WR_UNIQUE_PTL, WR_UNIQUE_FULL, READ_ONCE,
+                 WR_UNIQUE_PTL, WR_UNIQUE_FULL, ATOMIC, READ_ONCE,
                  CLEAN, CLEAN_INV, BACK_INV,
                  FWD_SHARED, FWD_UNIQUE, INV, INV_DATA, ONCE,
                  COMP, WR_GO };
@@ -72,10 +75,10 @@ type
   end;
 
   SnpRsp : record
-    data  : boolean;
-    fresh : boolean;
-    was_m : boolean;
-    fwd   : boolean;
+    data    : boolean;
+    fresh   : boolean;
+    owner_o : boolean;
+    fwd     : boolean;
   end;
 
   RspMsg : record
@@ -114,6 +117,7 @@ type
     phase : Phase;
     claim : boolean;
     row   : State;
+    fwd   : boolean;
     snp   : array [Core] of Op;
     hold  : Hold;
     grant : State;
@@ -121,7 +125,7 @@ type
     wdata : boolean;
     base  : boolean;
     dirty : boolean;
-    was_m : boolean;
+    own_o : boolean;
     slc   : SlcUse;
   end;
 
@@ -134,7 +138,7 @@ type
   end;
 
   CoreOpIdx : 0..5;
-  IoOpIdx   : 0..2;
+  IoOpIdx   : 0..3;
   MntOpIdx  : 0..1;
   ChainIdx  : 0..CHAIN_MAX-1;
   ResvIdx   : 0..RESV_MAX-1;
@@ -199,7 +203,8 @@ begin
   switch k
   case 0: return READ_ONCE;
   case 1: return WR_UNIQUE_PTL;
-  else    return WR_UNIQUE_FULL;
+  case 2: return WR_UNIQUE_FULL;
+  else    return ATOMIC;
   endswitch;
 end;
 
@@ -385,6 +390,7 @@ procedure SendFwd(c : Core; l : Line; op : Op; r : Core);
 begin
   SendSnp(c, l, op);
   snp[c][l].fwd := r;
+  head[l].fwd := true;
 end;
 
 procedure RspOut(c : Core; l : Line; op : Op);
@@ -462,6 +468,37 @@ begin
   sf.owner := r;
 end;
 
+procedure SfAdd(r : Core);
+begin
+  sf.pres[r] := true;
+end;
+
+-- The way of line l is freed once every holder has answered
+procedure SfFreeLine(l : Line);
+begin
+  assert SfHas(l) "SF way freed for a line it does not hold";
+  SfFree();
+end;
+
+procedure SfDemoteOwner();
+begin
+  undefine sf.owner;
+  sf.st := S;
+end;
+
+-- R joins after the forward, and the owner stays O only if it reports O
+procedure SfFwdSharedDone(l : Line; r : Core; owner_o : boolean);
+begin
+  assert SfHas(l) "forward completed on a line the SF does not hold";
+  sf.pres[r] := true;
+  if owner_o then
+    sf.st := O;
+  else
+    sf.st := S;
+    undefine sf.owner;
+  endif;
+end;
+
 -- Remove one holder; an entry with no holder left frees its way
 procedure SfRemove(c : Core);
 begin
@@ -506,8 +543,9 @@ end;
 
 -- Record an SLC way for a later write: the hit way, else an unlocked way
 -- whose victim leaves now, else the write goes to memory.
-procedure SlcReserve(l : Line);
+procedure SlcReserve(l : Line; dirty : boolean);
 begin
+  head[l].dirty := dirty;
   if SlcHas(l) then
     head[l].slc := SLC_WAY;
   elsif !SlcLocked() then
@@ -519,7 +557,25 @@ begin
   endif;
 end;
 
--- Dirty data placed in a completion pass (back-invalidation)
+-- A dirty SLC copy written to memory, kept clean or invalidated
+procedure SlcWriteBack(l : Line);
+begin
+  if HomeDirty(l) then
+    mem[l] := slc.fresh;
+    slc.dirty := false;
+  endif;
+end;
+
+procedure SlcWriteBackInv(l : Line);
+begin
+  if HomeDirty(l) then
+    mem[l] := slc.fresh;
+  endif;
+  SlcInvalidate(l);
+end;
+
+-- Dirty data placed in a completion pass, in the hit way, else an unlocked
+-- way whose victim leaves now, else memory
 procedure SlcWriteNow(l : Line; fresh : boolean);
 begin
   if SlcHas(l) then
@@ -770,63 +826,105 @@ end;
 
 procedure Complete(l : Line);
 var p : Pool;
+    r : Core;
 begin
+  if !chain[l][0].io & !isundefined(chain[l][0].req) then
+    r := chain[l][0].req;
+  endif;
+
   alias h : head[l] do
 
-  switch chain[l][0].op
-  case RD_SHARED:
-    if !isundefined(h.row) then
-      if h.was_m then
-        sf.st := O;
-      else
-        sf.st := S;
-        undefine sf.owner;
-      endif;
-    endif;
-
-  case WB_DIRTY, WB_CLEAN:
-    if !isundefined(h.base) then
-      if h.slc = SLC_WAY then
-        assert !slc.valid | slc.line = l "recorded SLC way taken by another line";
-        SlcFill(l, h.dirty, h.base);
-      elsif h.dirty then
-        mem[l] := h.base;
-      endif;
-    endif;
-
-  case WR_UNIQUE_PTL, WR_UNIQUE_FULL:
-    if h.slc = SLC_WAY then
-      assert !slc.valid | slc.line = l "recorded SLC way taken by another line";
-      SlcFill(l, true, h.base);
-    else
+  -- data write into the SLC way recorded at decision, or to memory
+  if h.slc = SLC_WAY then
+    assert !slc.valid | slc.line = l "recorded SLC way taken by another line";
+    SlcFill(l, h.dirty, h.base);
+  elsif h.slc = SLC_BYPASS then
+    if h.dirty then
       mem[l] := h.base;
     endif;
-    if SfHas(l) then SfFree(); endif;
+  endif;
+
+  -- completion table, after every answer
+  switch chain[l][0].op
+
+  case RD_SHARED:
+    if h.fwd then
+      -- R3, R4
+      SfFwdSharedDone(l, r, h.own_o);
+    endif;
+
+  case RD_UNIQUE:
+    if h.fwd then
+      -- R7, R9
+      SfUnique(l, r);
+    endif;
+
+  case WR_UNIQUE_PTL:
+    switch h.row
+    case S, O:
+      -- W2, W3
+      SfFreeLine(l);
+    case U:
+      -- W4
+      SlcWriteNow(l, h.base);
+      SfFreeLine(l);
+    else
+    endswitch;
+
+  case ATOMIC:
+    switch h.row
+    case S, O, U:
+      -- A2, A3, A4
+      SlcWriteNow(l, h.base);
+      SfFreeLine(l);
+    else
+    endswitch;
+
+  case WR_UNIQUE_FULL:
+    switch h.row
+    case S, O, U:
+      -- W6
+      SfFreeLine(l);
+    else
+    endswitch;
 
   case CLEAN:
+    -- C1, C2, C3
     if !isundefined(h.base) then
       mem[l] := h.base;
       SlcInvalidate(l);
-    elsif HomeDirty(l) then
-      mem[l] := slc.fresh;
-      slc.dirty := false;
+    else
+      SlcWriteBack(l);
     endif;
 
   case CLEAN_INV:
-    if !isundefined(h.base) then
-      mem[l] := h.base;
-    elsif HomeDirty(l) then
-      mem[l] := slc.fresh;
-    endif;
-    SlcInvalidate(l);
-    if SfHas(l) then SfFree(); endif;
+    switch h.row
+    case I:
+      -- I1 (I)
+      SlcWriteBackInv(l);
+    else
+      -- I1 (S), I2, I3
+      SfFreeLine(l);
+      if !isundefined(h.base) then
+        mem[l] := h.base;
+        SlcInvalidate(l);
+      else
+        SlcWriteBackInv(l);
+      endif;
+    endswitch;
 
   case BACK_INV:
-    cover "back-invalidation captured dirty data" !isundefined(h.base);
-    if !isundefined(h.base) then
-      SlcWriteNow(l, h.base);
-    endif;
-    if SfHas(l) then SfFree(); endif;
+    switch h.row
+    case I:
+      -- B0
+    else
+      -- B1, B2, B3
+      cover "back-invalidation captured dirty data" !isundefined(h.base);
+      SfFreeLine(l);
+      if !isundefined(h.base) then
+        SlcWriteNow(l, h.base);
+      endif;
+    endswitch;
 
   else
   endswitch;
@@ -860,7 +958,7 @@ begin
     case HOLD_WR_GO:
       -- the base of a partial write comes from the home only when no
       -- owner supplied it
-      if chain[l][0].op = WR_UNIQUE_PTL & isundefined(h.base) then
+      if (chain[l][0].op = WR_UNIQUE_PTL | chain[l][0].op = ATOMIC) & isundefined(h.base) then
         h.base := HomeData(l);
       endif;
       IoRsp(WR_GO);
@@ -924,11 +1022,15 @@ begin
   endfor;
 end;
 
+-- Every other holder than the owner is r
+function OwnerSoleOther(r : Core) : boolean;
+begin
+  return !exists c : Core do sf.pres[c] & c != r & c != sf.owner endexists;
+end;
+
 procedure Decide(l : Line; row : State);
-var r      : Core;
-    o      : Core;
-    op     : Op;
-    others : boolean;
+var r  : Core;
+    op : Op;
 begin
   op := chain[l][0].op;
   if !chain[l][0].io & !isundefined(chain[l][0].req) then
@@ -939,47 +1041,55 @@ begin
 
   h.phase := ACTIVE;
   h.claim := false;
+  h.row := row;
+  h.fwd := false;
   h.hold := HOLD_NONE;
   h.ack := false;
   h.wdata := false;
   h.slc := SLC_NONE;
   for c : Core do undefine h.snp[c]; endfor;
 
+  -- decision table, one row label per case
   switch op
 
-  -- shared read
   case RD_SHARED:
+    h.ack := true;
     if row != I then
-      if sf.pres[r] then error "RD_SHARED from a recorded holder"; endif;
+      if sf.pres[r] then
+        -- R10
+        error "RD_SHARED from a recorded holder";
+      endif;
     endif;
     switch row
     case I:
+      -- R1
       SfUnique(l, r);
       DatOut(r, l, E, HomeData(l));
     case S:
-      sf.pres[r] := true;
+      -- R2
+      SfAdd(r);
       DatOut(r, l, S, HomeData(l));
-    case O:
+    case O, U:
+      -- R3, R4
       SendFwd(sf.owner, l, FWD_SHARED, r);
-      sf.pres[r] := true;
-    case U:
-      SendFwd(sf.owner, l, FWD_SHARED, r);
-      sf.pres[r] := true;
-      h.row := U;
     endswitch;
-    h.ack := true;
 
-  -- unique read
   case RD_UNIQUE:
+    h.ack := true;
     if row = O | row = U then
-      if sf.owner = r then error "RD_UNIQUE from the recorded owner"; endif;
+      if sf.owner = r then
+        -- R10
+        error "RD_UNIQUE from the recorded owner";
+      endif;
     endif;
     switch row
     case I:
+      -- R5
       DatOut(r, l, HomeDirty(l) ? M : E, HomeData(l));
       SlcInvalidate(l);
       SfUnique(l, r);
     case S:
+      -- R6
       h.base := HomeData(l);
       h.grant := HomeDirty(l) ? M : E;
       SlcInvalidate(l);
@@ -987,148 +1097,207 @@ begin
       h.hold := HOLD_DAT;
       SfUnique(l, r);
     case O:
-      o := sf.owner;
-      others := exists c : Core do sf.pres[c] & c != r & c != o endexists;
-      if !others then
-        SendFwd(o, l, FWD_UNIQUE, r);
+      if OwnerSoleOther(r) then
+        -- R7
+        SendFwd(sf.owner, l, FWD_UNIQUE, r);
       else
+        -- R8
         InvDataOthers(l, r);
         h.grant := M;
         h.hold := HOLD_DAT;
+        SfUnique(l, r);
       endif;
-      SfUnique(l, r);
     case U:
+      -- R9
       SendFwd(sf.owner, l, FWD_UNIQUE, r);
-      SfUnique(l, r);
     endswitch;
-    h.ack := true;
 
-  -- upgrade
   case UPGRADE:
     if row = I then
+      -- U5
       UpgradeFail(r, l);
     elsif !sf.pres[r] then
+      -- U5
       UpgradeFail(r, l);
     else
       switch row
       case S:
+        -- U1
         InvOthers(l, r);
         h.grant := E;
         h.hold := HOLD_COMP;
         SfUnique(l, r);
       case O:
+        -- U2, U3
         InvOthers(l, r);
         h.grant := M;
         h.hold := HOLD_COMP;
         SfUnique(l, r);
       case U:
+        -- U4
         error "UPGRADE from the U holder";
       endswitch;
     endif;
 
-  -- evictions
   case WB_DIRTY, WB_CLEAN, EVICT:
     if row = I then
+      -- E5
       cover "stale eviction answered COMP" true;
       RspOut(r, l, COMP);
     elsif !sf.pres[r] then
+      -- E5
       cover "stale eviction answered COMP" true;
       RspOut(r, l, COMP);
     else
       switch row
       case S:
+        -- E6
         SfRemove(r);
         RspOut(r, l, COMP);
       case O:
-        if sf.owner = r then
-          if op != WB_DIRTY then error "clean eviction from the O owner"; endif;
-          SfRemove(r);
-          RspOut(r, l, WR_GO);
-          h.wdata := true;
-          h.dirty := true;
-          SlcReserve(l);
-        else
+        if sf.owner != r then
+          -- E6
           SfRemove(r);
           RspOut(r, l, COMP);
+        elsif op = WB_DIRTY then
+          -- E1
+          SfRemove(r);
+          RspOut(r, l, WR_GO);
+          h.wdata := true;
+          SlcReserve(l, true);
+        else
+          -- E7
+          error "clean eviction from the O owner";
         endif;
       case U:
-        SfFree();
         if op = WB_DIRTY then
+          -- E1
+          SfRemove(r);
           RspOut(r, l, WR_GO);
           h.wdata := true;
-          h.dirty := true;
-          SlcReserve(l);
-        elsif op = WB_CLEAN & !SlcHas(l) then
-          RspOut(r, l, WR_GO);
-          h.wdata := true;
-          h.dirty := false;
-          SlcReserve(l);
+          SlcReserve(l, true);
+        elsif op = WB_CLEAN then
+          -- E2, E3 on an SLC hit
+          SfRemove(r);
+          if !SlcHas(l) then
+            RspOut(r, l, WR_GO);
+            h.wdata := true;
+            SlcReserve(l, false);
+          else
+            RspOut(r, l, COMP);
+          endif;
         else
+          -- E4
+          SfRemove(r);
           RspOut(r, l, COMP);
         endif;
       endswitch;
     endif;
 
-  -- I/O writes
-  case WR_UNIQUE_PTL, WR_UNIQUE_FULL:
-    SlcReserve(l);
+  case WR_UNIQUE_PTL:
     switch row
     case I:
-      if op = WR_UNIQUE_PTL then h.base := HomeData(l); endif;
+      -- W1
+      SlcReserve(l, true);
+      h.base := HomeData(l);
       IoRsp(WR_GO);
       h.wdata := true;
     case S:
-      if op = WR_UNIQUE_PTL then h.base := HomeData(l); endif;
+      -- W2
+      SlcReserve(l, true);
+      h.base := HomeData(l);
       InvAll(l);
       h.hold := HOLD_WR_GO;
-    case O, U:
-      if op = WR_UNIQUE_PTL then
-        InvDataAll(l);
-      else
-        InvAll(l);
-      endif;
+    case O:
+      -- W3
+      SlcReserve(l, true);
+      InvDataAll(l);
+      h.hold := HOLD_WR_GO;
+    case U:
+      -- W4
+      InvDataAll(l);
       h.hold := HOLD_WR_GO;
     endswitch;
 
-  -- I/O read
+  case WR_UNIQUE_FULL:
+    switch row
+    case I:
+      -- W5
+      SlcReserve(l, true);
+      IoRsp(WR_GO);
+      h.wdata := true;
+    else
+      -- W6
+      SlcReserve(l, true);
+      InvAll(l);
+      h.hold := HOLD_WR_GO;
+    endswitch;
+
+  case ATOMIC:
+    switch row
+    case I:
+      -- A1
+      SlcReserve(l, true);
+      h.base := HomeData(l);
+      IoRsp(WR_GO);
+      h.wdata := true;
+    case S:
+      -- A2
+      h.base := HomeData(l);
+      InvAll(l);
+      h.hold := HOLD_WR_GO;
+    case O, U:
+      -- A3, A4
+      InvDataAll(l);
+      h.hold := HOLD_WR_GO;
+    endswitch;
+
   case READ_ONCE:
     switch row
     case I, S:
+      -- O1
       assert HomeData(l) "READ_ONCE read a stale home copy";
       IoDat(HomeData(l));
     case O, U:
+      -- O2, O3
       SendSnp(sf.owner, l, ONCE);
       h.hold := HOLD_DAT;
     endswitch;
 
-  -- maintenance
   case CLEAN:
     switch row
     case I, S:
+      -- C1
     case O:
+      -- C2
       SendSnp(sf.owner, l, CLEAN);
-      undefine sf.owner;
-      sf.st := S;
+      SfDemoteOwner();
     case U:
+      -- C3
       SendSnp(sf.owner, l, CLEAN);
     endswitch;
 
   case CLEAN_INV:
     switch row
     case I:
+      -- I1 (I)
     case S:
+      -- I1 (S)
       InvAll(l);
     case O, U:
+      -- I2, I3
       InvDataAll(l);
     endswitch;
 
-  -- back-invalidation of an SF victim
   case BACK_INV:
     switch row
     case I:
+      -- B0
     case S:
+      -- B1
       InvAll(l);
     case O, U:
+      -- B2, B3
       InvDataAll(l);
     endswitch;
 
@@ -1195,7 +1364,7 @@ begin
   switch h.snp[c]
   case FWD_SHARED:
     if !r.fwd then error "forward answered without data"; endif;
-    h.was_m := r.was_m;
+    h.own_o := r.owner_o;
   case FWD_UNIQUE:
     if !r.fwd then error "forward answered without data"; endif;
   case INV:
@@ -1244,7 +1413,7 @@ procedure HomeIoData(l : Line);
 begin
   if !Active(l) then error "I/O write data with no active entry"; endif;
   if !chain[l][0].io | !head[l].wdata then error "unexpected I/O write data"; endif;
-  if chain[l][0].op = WR_UNIQUE_PTL then
+  if chain[l][0].op = WR_UNIQUE_PTL | chain[l][0].op = ATOMIC then
     if !head[l].base then error "partial write merged over a value older than the latest write"; endif;
   endif;
   NewValue(l);
@@ -1342,7 +1511,8 @@ ruleset c : Core; l : Line do
       & cache[c][l].pend = WB_DIRTY;
     -- the first term marks a scenario of a feature left out of this run
     cover "partial write over a dirty owner"
-      !IO_PORT | (op = INV_DATA & st = M & chain[l][0].op = WR_UNIQUE_PTL);
+      !IO_PORT | (op = INV_DATA & st = M
+                  & (chain[l][0].op = WR_UNIQUE_PTL | chain[l][0].op = ATOMIC));
     cover "CLEAN of a dirty owner" !MAINTENANCE | (op = CLEAN & st = M);
     cover "CLEAN_INV of a dirty owner"
       !MAINTENANCE | (op = INV_DATA & st = M & chain[l][0].op = CLEAN_INV);
@@ -1359,7 +1529,7 @@ ruleset c : Core; l : Line do
       if !(st = M | st = O | st = E) then error "FWD_SHARED to a requester that is not the owner"; endif;
       DatOut(snp[c][l].fwd, l, S, cache[c][l].fresh);
       resp.fwd := true;
-      resp.was_m := (st = M);
+      resp.owner_o := (st != E);
       cache[c][l].st := (st = E) ? S : O;
     case FWD_UNIQUE:
       if !(st = M | st = O | st = E) then error "FWD_UNIQUE to a requester that is not the owner"; endif;
@@ -1462,7 +1632,8 @@ endruleset;
 
 ruleset l : Line; k : IoOpIdx do
   rule "io issue"
-    IO_PORT & isundefined(io_pend) & isundefined(io_req.op)
+    IO_PORT & (ATOMICS ? (k = 0 | k = 3) : k < 3)
+    & isundefined(io_pend) & isundefined(io_req.op)
   ==>
   begin
     io_pend := IoOp(k);
@@ -1480,7 +1651,7 @@ begin
   if isundefined(io_pend) then error "I/O response without a request"; endif;
   switch io_rsp
   case WR_GO:
-    if !(io_pend = WR_UNIQUE_PTL | io_pend = WR_UNIQUE_FULL) then
+    if !(io_pend = WR_UNIQUE_PTL | io_pend = WR_UNIQUE_FULL | io_pend = ATOMIC) then
       error "WR_GO for an I/O read";
     endif;
     undefine io_rsp;
@@ -1579,7 +1750,8 @@ invariant "one writer or many readers, one O, every copy the latest value"
   forall l : Line do CopiesOk(l) endforall;
 
 -- A holder lacks its presence bit only while the active entry on the line
--- is invalidating it or is its own eviction.
+-- is invalidating it, is its own eviction, or is its own forwarded read,
+-- whose completion pass records it.
 invariant "inclusion"
   forall l : Line do forall c : Core do
     Holds(c, l) ->
@@ -1589,7 +1761,8 @@ invariant "inclusion"
               & (head[l].snp[c] = INV | head[l].snp[c] = INV_DATA
                  | head[l].snp[c] = FWD_UNIQUE))
              | (!chain[l][0].io & !isundefined(chain[l][0].req)
-                & chain[l][0].req = c & IsEviction(chain[l][0].op)))))
+                & chain[l][0].req = c
+                & (IsEviction(chain[l][0].op) | head[l].fwd)))))
   endforall endforall;
 
 invariant "SF agrees with the requesters on a quiet line"
