@@ -432,14 +432,16 @@ ahead of DAT in and memory fills, and the old value replaces the operand in
 the operand register. The old-value beat and the SLC or memory write of the
 line then leave in parallel, and the entry frees when the write is done.
 
-In rows A1 and A2 the lookup reads the base from the SLC or memory and
-takes the SLC way as a partial write does. In rows A3 and A4 the lookup
+In row A1 the lookup reads the base from the SLC or memory and takes the
+SLC way as a partial write does. In row A2 the lookup reads the base, sends
+INV to the sharers and locks the hit way only. In rows A3 and A4 the lookup
 sends INV_DATA to the owner and INV to the other holders, sends WR_GO once
 they have answered, and locks the hit way only. The completion pass that
-follows takes the hit way or a new way for the line and, when the owner
-answered without data, reads the base from the SLC or memory. The base is
-therefore never read beside an owner that may hold newer data. A partial
-write over a unique holder (row W4) takes the same completion pass.
+follows takes the hit way or a new way for the line, frees the SF way and,
+in rows A3 and A4 when the owner answered without data, reads the base from
+the SLC or memory. The base is therefore never read beside an owner that
+may hold newer data. A partial write over a unique holder (row W4) takes
+the same completion pass.
 
 The old-value beat carries the poison of the base word, and resp_err with
 poison when the base came from a failed memory read. A poisoned operand

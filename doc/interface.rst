@@ -845,6 +845,15 @@ response "after answers", it is sent only after all snoops of the
 transaction has been answered and all snoop data has arrived, so a write is
 acknowledged only after every invalidation has been collected.
 
+A row whose snoops leave the line without holders (W2 to W4, W6, A2 to A4,
+I1 with holders, I2, I3 and B1 to B3) keeps the line's SF way valid until
+every snoop has been answered. The way is freed in the transaction's
+completion pass, which the home makes after the last answer and before the
+line's next transaction. Until then the way holds the line, so a lookup that
+needs a way of the set claims it as any other way (section 9). A forwarded
+read (rows R3, R4, R7 and R9) likewise writes its SF state in its completion
+pass.
+
 The rows for reads, upgrades, evictions, I/O writes, READ_ONCE and the
 internal transactions follow the decision procedure of the message-level
 protocol model, which is described in the protocol models document. ATOMIC
@@ -1089,7 +1098,8 @@ Writes and atomics
 ------------------
 
 The outcomes of WR_UNIQUE_PTL, WR_UNIQUE_FULL and ATOMIC are given in the
-following table. The SF entry always ends in I. The line is written dirty
+following table. The SF entry always ends in I, and a row with snoops frees
+its way in the completion pass. The line is written dirty
 into the SLC, into the hit way on an SLC hit or a newly allocated way on a
 miss, or to memory when no way of the set can be taken. WR_GO is sent after
 answers, R then sends its data, and the response follows the write.
@@ -1158,7 +1168,9 @@ Base data never replaces a byte that R has written. The SLC or memory is
 read for the base only when no owner is snooped (rows W1, W2, A1 and A2) or
 the owner has answered without data. In rows W4, A3 and A4 the home
 therefore waits for the owner's answer before it reads the base, and takes
-the SLC way for the line at that point. A memory read error can fail such
+the SLC way for the line at that point. Row A2 reads its base at lookup but
+also takes its SLC way after the last answer, because the result of an
+atomic is written last. A memory read error can fail such
 a request (section 8.7) only when the owner sent no data. Row W3 takes its
 way at lookup and reads no base, because an O owner holds the line dirty
 and always returns it with INV_DATA.
@@ -1243,7 +1255,8 @@ through the write-back buffer to the slice's memory master.
      - CLEAN_INV
      - I or S(P)
      - INV to P
-     - Dirty SLC copy to memory, SLC copy invalidated
+     - Dirty SLC copy to memory, SLC copy invalidated (after the answers
+       when P is not empty)
      - I
    * - I2
      - CLEAN_INV
@@ -1385,7 +1398,10 @@ given in the following table.
      - The oldest such lookup claims one way. A back-invalidation of that
        way's line is placed directly behind the line's active transaction,
        ahead of its queued requests. The claiming lookup then takes the way.
-       No request starves.
+       No request starves. A way whose line is being invalidated by a write,
+       atomic, CLEAN_INV or back-invalidation still holds the line until
+       that transaction's completion pass, so it can be claimed, and its
+       back-invalidation then finds the line gone.
    * - I/O partial write to a line a core holds dirty
      - Row W3 or W4. The owner's data is taken home by INV_DATA, the written
        bytes are merged over it, and the core must read the line again.
