@@ -860,7 +860,7 @@ Results
 The figures of a complete ``.ci/run`` are given in the following table. Its
 test stage built every bench with coverage and ran every test list in both
 simulators, and every Verilator run passed and was counted. It ran on the
-tree just before the READ_ONCE entry hold was taken back (known issue 11),
+tree just before the READ_ONCE entry hold was taken back (known issue 10),
 and the run of the tree as shipped did not finish in time to be read.
 
 ==============  ====================  ==========  ======
