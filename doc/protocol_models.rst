@@ -14,7 +14,8 @@ within 300 s.  The make target is not part of CI.  Build products go to
 ``build/model/<run>.log.run``.
 
 The decision table in section 3 is the one the message model implements.
-The RTL's decision tables must match it.
+The RTL's decision tables must match it, and ``make model`` and ``make
+test`` compare the two row by row (section 6).
 
 1. Message model
 ================
@@ -40,11 +41,11 @@ lines.  Its parts are listed in the following table.
        acknowledges reads and upgrades with COMP_ACK.  After COMP_FAIL it
        acknowledges and issues RD_UNIQUE.
    * - I/O port
-     - One line request at a time: READ_ONCE, WR_UNIQUE_PTL and
-       WR_UNIQUE_FULL, retried and resent like a requester's.  ATOMIC is
-       left out because its snoops, SF and SLC updates are those of
-       WR_UNIQUE_PTL, and the model checks its old value as the merge base
-       of the partial write.
+     - One line request at a time: READ_ONCE, WR_UNIQUE_PTL,
+       WR_UNIQUE_FULL and ATOMIC, retried and resent like a requester's.
+       An ATOMIC takes the snoops and SF updates of WR_UNIQUE_PTL, but with
+       snoops it records its SLC way only after the last answer.  Its old
+       value is checked as the merge base of a partial write.
    * - Snoop filter
      - One set of one way, so the two lines collide and a read of one
        line back-invalidates the other.  States I, S, O, U, a presence bit
@@ -89,7 +90,7 @@ the data beats of a read are its completion.
 ------------------
 
 One run of every feature at once does not finish in 300 s, so
-``make -C model`` runs the model in four configurations set by its
+``make -C model`` runs the model in five configurations set by its
 constants, as listed in the following table.
 
 .. list-table::
@@ -104,25 +105,31 @@ constants, as listed in the following table.
      - Tracker entries (general, eviction, back-invalidation, maintenance)
    * - cores
      - 3
-     - no
+     - none
      - no
      - 1
      - 1, 1, 1, unused
    * - classes
      - 2
-     - no
+     - none
      - no
      - 1 general and 1 eviction, on different lines
      - 2, 1, 1, unused
    * - io
      - 2
-     - yes
+     - READ_ONCE and writes
+     - no
+     - 1
+     - 2, 1, 1, unused
+   * - atomics
+     - 2
+     - READ_ONCE and ATOMIC
      - no
      - 1
      - 2, 1, 1, unused
    * - maint
      - 2
-     - no
+     - none
      - yes
      - 1
      - 1, 1, 1, 1
@@ -132,7 +139,9 @@ reader of one line, two racing upgrades with a third copy).  The classes
 run holds a requester whose own read back-invalidates the line it is
 writing back, and retries of both classes.  The io run holds the I/O port
 with two cores, which makes three requesters of the general class over two
-general entries.
+general entries.  The atomics run is the io run with ATOMIC in place of the
+writes, because a run with all four I/O requests did not finish its
+liveness check within the limit.
 
 1.3 Checks
 ----------
@@ -153,7 +162,8 @@ following table.
        home has answered with COMP is no longer counted.
    * - Inclusion
      - Every copy has an SF entry with its presence bit, except while the
-       active entry of its line is invalidating it or is its own eviction.
+       active entry of its line is invalidating it, is its own eviction or
+       is its own forwarded read.
    * - SF agrees on a quiet line
      - With no live entry and no message on a line, the presence bits equal
        the holders, U has one holder in E or M, O's owner is in O and S has
@@ -196,12 +206,13 @@ following table.
 The message model leaves out the following, which the slice pipeline
 model, the unit tests or the top-level tests cover instead.
 
-* ATOMIC (section 1.1), memory and data errors, poison and ERROR
-  responses, and requester protocol errors other than the error cells.
+* Memory and data errors, poison and ERROR responses, and requester
+  protocol errors other than the error cells.
 * Byte-level data.  A partial write is a new value whose base must be the
   latest one.
 * More than one outstanding request per requester, except one general and
   one eviction request in the classes run, and more than one I/O request.
+  ATOMIC and the I/O writes are never in one run.
 * The I/O port's AXI4 side, its same-ID write ordering and burst
   splitting.
 * Slices, the fabric, link credits and the timing of the pipeline.  Lookups
@@ -212,9 +223,11 @@ model, the unit tests or the top-level tests cover instead.
   time.
 * The delay of RSP in and DAT in messages, RETRY and CRD_GRANT (section
   1.1).
-* The SLC way locks of reads and of back-invalidations.  With one SLC way
-  and two lines, the only other live entry a back-invalidation can meet is
-  the blocked read, so its dirty data never bypasses the SLC here.
+* The SLC way locks of reads, and the hit-way locks of rows that record
+  their SLC way after the answers (back-invalidations, CLEAN, CLEAN_INV,
+  WR_UNIQUE_PTL over U and ATOMIC with snoops).  With one SLC way and two
+  lines, the only other live entry a back-invalidation can meet is the
+  blocked read, so its dirty data never bypasses the SLC here.
 * Starvation under unfair scheduling.  The liveness check shows that every
   state can drain, not that a waiting request is served within a bound.
 * All features at once.  No single run holds three cores with the I/O port
@@ -227,9 +240,13 @@ The following decisions were needed to write the model.  The RTL and the
 specification must follow them.
 
 #. SF presence bits are added, and the final SF state written, in the
-   decision pass.  A way whose line ends with no holder after snoops
-   (writes, CLEAN_INV, back-invalidation) is freed in the completion pass,
-   after every response.  An eviction frees the way in its decision pass.
+   decision pass, except after a forward.  A forwarded read adds R and
+   writes the state the owner reports in its completion pass, so that a
+   forward answered without data can leave R out.  A way whose line ends
+   with no holder after snoops (writes, atomics, CLEAN_INV,
+   back-invalidation) is freed in the completion pass, after every
+   response, and every row follows that rule.  An eviction frees the way
+   in its decision pass.
 #. A RD_UNIQUE that takes its data from the SLC invalidates the SLC copy
    and is granted M if that copy was dirty, in the S row as in the I row.
 #. UPGRADE from the U holder is unreachable with compliant requesters (no
@@ -242,7 +259,8 @@ specification must follow them.
 #. A writeback or write records an SLC way in its decision pass: the hit
    way, else an unlocked way whose victim is evicted in that pass, else
    none, and then the data goes to memory.  WB_CLEAN data without a way is
-   dropped.  A back-invalidation chooses its way in its completion pass.
+   dropped.  A back-invalidation, a partial write over U and an atomic with
+   snoops choose their way in the completion pass.
 #. WR_GO for WR_UNIQUE_PTL and WR_UNIQUE_FULL is sent only after every
    invalidation is acknowledged, and it is the completion of the write for
    the I/O port.  The entry keeps the line until its SLC or memory write.
@@ -251,8 +269,8 @@ specification must follow them.
    only when no owner was snooped or the owner answered without data
    (counterexample 1 in section 5).
 #. An entry that sent a forward waits for both the owner's SNP_RESP and
-   the requester's COMP_ACK.  For FWD_SHARED in the U row the completion
-   pass writes O when the owner answered from M, else S.
+   the requester's COMP_ACK.  For FWD_SHARED the completion pass writes O
+   when the owner reports O (it was M or O), else S.
 #. A requester does not load from a line once it has issued its eviction.
    It keeps the copy only to answer snoops until the home's answer.
 #. A back-invalidation goes directly behind the entry active on its line,
@@ -455,7 +473,7 @@ unreachable from compliant requesters.
      - FWD_SHARED to o (o stays O)
      - o
      - S
-     - O(o), add R
+     - completion: add R, O(o)
      - none
      - data(S) from o
    * - RD_SHARED
@@ -463,7 +481,7 @@ unreachable from compliant requesters.
      - FWD_SHARED to u
      - u
      - S
-     - add R; completion: O(u) if u was M, else S
+     - completion: add R, O(u) if u was M, else S
      - none
      - data(S) from u
    * - RD_SHARED
@@ -495,7 +513,7 @@ unreachable from compliant requesters.
      - FWD_UNIQUE to o
      - o
      - M
-     - U(R)
+     - completion: U(R)
      - none
      - data(M) from o
    * - RD_UNIQUE
@@ -511,7 +529,7 @@ unreachable from compliant requesters.
      - FWD_UNIQUE to u
      - u
      - M if u was M, E if u was E
-     - U(R)
+     - completion: U(R)
      - none
      - data from u
    * - RD_UNIQUE
@@ -626,7 +644,7 @@ unreachable from compliant requesters.
      - I
      - none
      - COMP
-   * - WR_UNIQUE_PTL (and ATOMIC)
+   * - WR_UNIQUE_PTL or ATOMIC
      - I
      - none
      - base: home data
@@ -634,7 +652,7 @@ unreachable from compliant requesters.
      - unchanged
      - way recorded; write dirty, or memory
      - WR_GO at once
-   * - WR_UNIQUE_PTL (and ATOMIC)
+   * - WR_UNIQUE_PTL
      - S
      - INV to every sharer
      - base: home data
@@ -642,7 +660,7 @@ unreachable from compliant requesters.
      - completion: I
      - way recorded; write dirty, or memory
      - WR_GO after acks
-   * - WR_UNIQUE_PTL (and ATOMIC)
+   * - WR_UNIQUE_PTL
      - O
      - INV_DATA to o, INV to sharers
      - base: o's data
@@ -650,14 +668,30 @@ unreachable from compliant requesters.
      - completion: I
      - way recorded; write dirty, or memory
      - WR_GO after acks
-   * - WR_UNIQUE_PTL (and ATOMIC)
+   * - WR_UNIQUE_PTL
      - U
      - INV_DATA to u
      - base: u's data if u was M, else home data read after u's answer
      - 
      - completion: I
-     - way recorded; write dirty, or memory
+     - completion: hit way, else unlocked way with victim evicted; write dirty, or memory
      - WR_GO after the ack
+   * - ATOMIC
+     - S
+     - INV to every sharer
+     - base: home data
+     - 
+     - completion: I
+     - completion: as for WR_UNIQUE_PTL in U
+     - WR_GO after acks
+   * - ATOMIC
+     - O, U
+     - INV_DATA to the owner, INV to sharers
+     - base: owner's data, else home data read after the answers
+     - 
+     - completion: I
+     - completion: as for WR_UNIQUE_PTL in U
+     - WR_GO after acks
    * - WR_UNIQUE_FULL
      - I
      - none
@@ -774,11 +808,18 @@ answered without data are errors.
 4. Results
 ==========
 
-The results below were measured by ``make -C model`` with two verifier
-threads per run.  The machine was shared with other jobs (load average
-between 2 and 5 on 8 cores during the runs), so the times are wall-clock
-times under that load.  The whole target took 11.5 minutes, compilation of
-the verifiers included.
+The results below are of the models as shipped, measured by ``make -C
+model`` with two verifier threads per run, after the table comparison
+passed.  The machine was shared with other jobs at a load average between
+36 and 48 on 8 cores, and under that load lhn_msg_cores did not finish
+within the target's limit of 300 s, so ``make model`` failed on it.  Every
+run was then repeated with the limit raised (``TIMEOUT=2400`` for
+lhn_msg_cores, ``TIMEOUT=1200`` for the others), and the times below are
+wall-clock times under that load.  Before the rows were changed the message
+runs took between 26 and 151 s at a load average between 2 and 5, for state
+counts within 2% of those below, and the unchanged pipeline model gave the
+same state counts as below in 4 to 126 s.  The 300 s limit was therefore not met in
+these runs, and it has not been measured again at a low load.
 
 .. list-table::
    :header-rows: 1
@@ -789,32 +830,36 @@ the verifiers included.
      - Time (s)
      - Result
    * - lhn_msg_cores
-     - 1,539,074
-     - 151
+     - 1,557,872
+     - 976
      - passed
    * - lhn_msg_classes
-     - 1,714,600
-     - 106
+     - 1,739,154
+     - 686
      - passed
    * - lhn_msg_io
-     - 1,216,134
-     - 86
+     - 1,236,883
+     - 503
+     - passed
+   * - lhn_msg_atomics
+     - 835,317
+     - 389
      - passed
    * - lhn_msg_maint
-     - 324,366
-     - 26
+     - 326,657
+     - 155
      - passed
    * - lhn_pipe_ways2
      - 1,362,062
-     - 126
+     - 394
      - passed
    * - lhn_pipe_ways1
      - 86,358
-     - 4
+     - 14
      - passed
    * - lhn_pipe_slc1
      - 576,585
-     - 33
+     - 97
      - passed
 
 During development, single-line faults were put into copies of the models
@@ -901,3 +946,99 @@ its set is in R, C or D, so that it reads the set only after every older
 pass has written it.  The stall costs up to three cycles only between
 passes of one set.  The scenario is
 ``completion_pass_then_same_set_fill``.
+
+6. Table comparison
+===================
+
+``model/check_table.py`` compares the RTL's decision and completion tables
+(``rtl/pipe/lhn_pipe_table.sv``) with the decision and completion switches
+of the message model.  The pipeline model has no decision table and is not
+read.  ``make model`` runs it before the verifiers, and ``make test`` runs
+it before any simulation, so a difference fails either target.
+
+6.1 Row labels
+--------------
+
+Every entry of both tables carries a comment that names its rows, as the
+request outcomes of the Lisburn-HN Interface Specification (section 8)
+name them (R1 to R10, U1 to U5, E1 to E7, W1 to W6, A1 to A4, O1 to O3,
+B1 to B3, C1 to C3, I1 to I3).
+Two rows are added.  B0 is a back-invalidation that finds its line gone,
+and I1 is split into I1 (I) and I1 (S), because only the latter snoops.
+A row's plan is read from its labelled block, from the unlabelled blocks
+inside it and from the statements of the blocks around it, an inner
+assignment overriding an outer one.
+
+6.2 What is compared
+--------------------
+
+The fields compared for every row are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Contents
+   * - Error
+     - Whether the row is a requester protocol error
+   * - Snoops
+     - Opcode and targets of the snoops
+   * - Grant
+     - Granted state, or "from the owner" for a forwarded read
+   * - SF
+     - SF change made at lookup
+   * - SLC
+     - SLC change or way recorded at lookup
+   * - Completion
+     - SF, SLC and memory work after the last answer, with and without
+       snoop data
+
+Responses, waits and data sources are not compared.  The RTL's branches for
+memory errors and forwards answered without data are labelled as such and
+left out, because the model has no errors.  A model row that sends no snoop
+makes its completion pass in its decision step, so its work without snoop
+data counts as lookup work.  The script fails on a row found on one side
+only, on two labels of one row that disagree, on a completion entry of the
+RTL without a completion pass, and on any statement, condition or label it
+cannot read.  It prints one line per difference and a verdict.
+
+6.3 Differences found and fixed
+-------------------------------
+
+The first comparison found the differences in the following table.  Each
+was fixed on the side that the request outcomes of the specification show
+to be wrong (Lisburn-HN Interface Specification, sections 8 and 9).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Rows
+     - Difference
+     - Fix
+   * - W2 to W4, W6, A2 to A4, I1 (S), I2, I3
+     - The RTL freed the SF way at lookup, the model after every answer
+     - RTL, completion pass frees the way
+   * - I1 (S)
+     - The RTL wrote back and invalidated the SLC copy at lookup
+     - RTL, done in the completion pass
+   * - R3, R4, R7, R9
+     - The model added R (and wrote U(R)) at decision, the RTL after the
+       forward, which a forward answered without data requires
+     - Model, completion pass
+   * - W4
+     - The model recorded the SLC way at decision, the RTL after u's answer
+     - Model, completion pass
+   * - A1 to A4
+     - Rows missing from the model
+     - Model, ATOMIC added to the I/O port
+
+Single-line changes to copies of the two files were each reported: the SF
+way of W2 freed at lookup, the completion work of W6 removed, the grant of
+R1, an I1 (S) label written as I1, the SLC way of W4 recorded at decision in
+the model, INV in place of INV_DATA for I2 and I3 in the model, and a model
+statement without a plan, which stops the script as unreadable.
+
+On the tables as shipped the script passes, with 46 rows in agreement and
+the five RTL branches of memory errors and failed forwards left out.
