@@ -149,3 +149,10 @@ each.
        the captures, counters and interrupt, but the plan's sweeps over
        every array and slice mask, the ARM self-clear and every interrupt
        enable are not run.
+   * - 16
+     - The message model runs of ``make model`` miss their 300 s limit on
+       a loaded machine
+     - At a load average of 36 to 48 on 8 cores, lhn_msg_cores took 976 s
+       and the other message runs 155 to 686 s (protocol models document,
+       section 4). Before the table rows were changed they took 26 to 151 s
+       at a load average of 2 to 5. Not measured again at a low load.
