@@ -45,6 +45,11 @@ module lhn_atomic
   // One bit above the word so that signed and unsigned orders share one comparator
   localparam int unsigned CompareWidth = WORD_WIDTH + 1;
 
+  // The add and compare are cut into chunks, short enough for one ripple each
+  localparam int unsigned ChunkWidth = 16;
+  localparam int unsigned Chunks = WORD_WIDTH / ChunkWidth;
+  localparam int unsigned TopChunkWidth = CompareWidth - (Chunks - 1) * ChunkWidth;
+
   typedef struct packed {
     logic [ENTRY_WIDTH-1:0]  entry;
     lhn_atomic_op_e          op;
@@ -57,13 +62,13 @@ module lhn_atomic
     logic [DATA_WIDTH-1:0]   data;
   } align_t;
 
-  // Low half of the sum and of the comparison
+  // Chunk sums for either carry in, and the chunk order
   typedef struct packed {
-    logic [HalfWidth-1:0] sum;
-    logic                 carry;
-    logic                 less;
-    logic                 equal;
-  } low_t;
+    logic [ChunkWidth:0] sum_zero;
+    logic [ChunkWidth:0] sum_one;
+    logic                less;
+    logic                equal;
+  } chunk_t;
 
   typedef struct packed {
     logic [ENTRY_WIDTH-1:0] entry;
@@ -75,40 +80,39 @@ module lhn_atomic
     logic [DATA_WIDTH-1:0]  data;
   } result_t;
 
-  logic                         accept_p0;
-  logic    [WordIndexWidth-1:0] word_index_p0;
-  logic    [HalfIndexWidth-1:0] half_index_p0;
-  logic    [    WORD_WIDTH-1:0] word_p0;
-  logic    [     HalfWidth-1:0] half_p0;
-  logic                         signed_p0;
-  logic                         wide_p0;
-  align_t                       align_p0;
-  logic                         unused_request;
+  logic                                       accept_p0;
+  logic    [WordIndexWidth-1:0]               word_index_p0;
+  logic    [HalfIndexWidth-1:0]               half_index_p0;
+  logic    [    WORD_WIDTH-1:0]               word_p0;
+  logic    [     HalfWidth-1:0]               half_p0;
+  logic                                       signed_p0;
+  logic                                       wide_p0;
+  align_t                                     align_p0;
+  logic                                       unused_request;
 
-  logic                         valid_p1;
-  logic                         advance_p1;
-  align_t                       align_p1;
-  logic    [       HalfWidth:0] sum_low_p1;
-  low_t                         low_p1;
+  logic                                       valid_p1;
+  logic                                       advance_p1;
+  align_t                                     align_p1;
+  chunk_t  [        Chunks-1:0]               chunk_p1;
 
-  logic                         valid_p2;
-  logic                         advance_p2;
-  align_t                       align_p2;
-  low_t                         low_p2;
-  logic    [     HalfWidth-1:0] sum_high_p2;
-  logic                         less_high_p2;
-  logic                         equal_high_p2;
-  logic    [    WORD_WIDTH-1:0] sum_p2;
-  logic                         less_p2;
-  logic                         equal_p2;
-  logic                         store_p2;
-  logic    [    WORD_WIDTH-1:0] value_p2;
-  logic    [    WORD_WIDTH-1:0] lane_p2;
-  result_t                      result_p2;
+  logic                                       valid_p2;
+  logic                                       advance_p2;
+  align_t                                     align_p2;
+  chunk_t  [        Chunks-1:0]               chunk_p2;
+  logic    [        Chunks-1:0]               carry_in_p2;
+  logic    [        Chunks-1:0][ChunkWidth:0] chunk_sum_p2;
+  logic                                       unused_carry;
+  logic    [    WORD_WIDTH-1:0]               sum_p2;
+  logic                                       less_p2;
+  logic                                       equal_p2;
+  logic                                       store_p2;
+  logic    [    WORD_WIDTH-1:0]               value_p2;
+  logic    [    WORD_WIDTH-1:0]               lane_p2;
+  result_t                                    result_p2;
 
-  logic                         valid_p3;
-  logic                         advance_p3;
-  result_t                      result_p3;
+  logic                                       valid_p3;
+  logic                                       advance_p3;
+  result_t                                    result_p3;
 
   // ---------------------------------------------------------------------------
   // Handshake
@@ -198,45 +202,73 @@ module lhn_atomic
   end
 
   // ---------------------------------------------------------------------------
-  // Low half
+  // Chunk add and compare
   // ---------------------------------------------------------------------------
 
-  // The 64-bit add and compare are split at bit 32 to fit the clock period
-  assign sum_low_p1 = {1'b0, align_p1.old_value[HalfWidth-1:0]} +
-                      {1'b0, align_p1.operand[HalfWidth-1:0]};
+  // The carries between chunks and the order merge wait for P2, so that the
+  // register keeps synthesis from rebuilding the 64-bit add as one ripple chain
+  for (genvar chunk = 0; chunk < Chunks; chunk++) begin : g_chunk
+    localparam int unsigned Low = chunk * ChunkWidth;
 
-  always_comb begin
-    low_p1       = '0;
-    low_p1.sum   = sum_low_p1[HalfWidth-1:0];
-    low_p1.carry = sum_low_p1[HalfWidth];
-    low_p1.less  = align_p1.old_value[HalfWidth-1:0] < align_p1.operand[HalfWidth-1:0];
-    low_p1.equal = align_p1.old_value[HalfWidth-1:0] == align_p1.operand[HalfWidth-1:0];
+    assign chunk_p1[chunk].sum_zero = {1'b0, align_p1.old_value[Low+:ChunkWidth]} +
+                                      {1'b0, align_p1.operand[Low+:ChunkWidth]};
+    assign chunk_p1[chunk].sum_one = {1'b0, align_p1.old_value[Low+:ChunkWidth]} +
+                                     {1'b0, align_p1.operand[Low+:ChunkWidth]} + 1'b1;
+
+    // The top chunk holds the extension bit and compares signed
+    if (chunk == Chunks - 1) begin : g_top
+      assign chunk_p1[chunk].less = $signed(
+          align_p1.old_value[Low+:TopChunkWidth]
+      ) < $signed(
+          align_p1.operand[Low+:TopChunkWidth]
+      );
+      assign chunk_p1[chunk].equal = align_p1.old_value[Low+:TopChunkWidth] ==
+                                     align_p1.operand[Low+:TopChunkWidth];
+    end else begin : g_low
+      assign chunk_p1[chunk].less = align_p1.old_value[Low+:ChunkWidth] <
+                                    align_p1.operand[Low+:ChunkWidth];
+      assign chunk_p1[chunk].equal = align_p1.old_value[Low+:ChunkWidth] ==
+                                     align_p1.operand[Low+:ChunkWidth];
+    end
   end
 
   always_ff @(posedge clk) begin
     if (valid_p1 && advance_p2) begin
       align_p2 <= align_p1;
-      low_p2   <= low_p1;
+      chunk_p2 <= chunk_p1;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // High half, operation and merge
+  // Carry select and order merge
   // ---------------------------------------------------------------------------
 
-  assign sum_high_p2 = align_p2.old_value[WORD_WIDTH-1:HalfWidth] +
-                       align_p2.operand[WORD_WIDTH-1:HalfWidth] + HalfWidth'(low_p2.carry);
-  assign less_high_p2 = $signed(
-      align_p2.old_value[CompareWidth-1:HalfWidth]
-  ) < $signed(
-      align_p2.operand[CompareWidth-1:HalfWidth]
-  );
-  assign equal_high_p2 = align_p2.old_value[CompareWidth-1:HalfWidth] ==
-                         align_p2.operand[CompareWidth-1:HalfWidth];
+  for (genvar chunk = 0; chunk < Chunks; chunk++) begin : g_select
+    if (chunk == 0) begin : g_first
+      assign carry_in_p2[chunk] = 1'b0;
+    end else begin : g_next
+      assign carry_in_p2[chunk] = chunk_sum_p2[chunk-1][ChunkWidth];
+    end
+    assign chunk_sum_p2[chunk] = carry_in_p2[chunk] ? chunk_p2[chunk].sum_one :
+                                                      chunk_p2[chunk].sum_zero;
+    assign sum_p2[chunk*ChunkWidth+:ChunkWidth] = chunk_sum_p2[chunk][ChunkWidth-1:0];
+  end
 
-  assign sum_p2 = {sum_high_p2, low_p2.sum};
-  assign less_p2 = less_high_p2 || (equal_high_p2 && low_p2.less);
-  assign equal_p2 = equal_high_p2 && low_p2.equal;
+  // The carry out of the word is dropped
+  assign unused_carry = chunk_sum_p2[Chunks-1][ChunkWidth];
+
+  always_comb begin
+    less_p2  = 1'b0;
+    equal_p2 = 1'b1;
+    for (int chunk = 0; chunk < Chunks; chunk++) begin
+      less_p2  = chunk_p2[chunk].less || (chunk_p2[chunk].equal && less_p2);
+      equal_p2 = chunk_p2[chunk].equal && equal_p2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Operation and merge
+  // ---------------------------------------------------------------------------
 
   always_comb begin
     store_p2 = 1'b1;
