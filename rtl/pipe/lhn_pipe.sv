@@ -61,6 +61,10 @@ module lhn_pipe
   // Declarations
   // ---------------------------------------------------------------------------
 
+  // Initialization
+  logic                                                          arrays_init_done;
+  logic                                                          init_done_q;
+
   // Stages
   logic                                                          valid_p1;
   logic                                                          valid_p2;
@@ -207,13 +211,30 @@ module lhn_pipe
   end
 
   // ---------------------------------------------------------------------------
+  // Initialization flag
+  // ---------------------------------------------------------------------------
+
+  // The flag reaches the slice's REQ ready from a flop of its own, one cycle
+  // after the arrays finish, because the arrays' own flag drives every write
+  // enable of the clearing pass and is slow to leave its buffer tree.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else if (arrays_init_done) begin
+      init_done_q <= 1'b1;
+    end
+  end
+
+  assign pipe_init_done = init_done_q;
+
+  // ---------------------------------------------------------------------------
   // P1: array read and lock query
   // ---------------------------------------------------------------------------
 
   lhn_pipe_arrays u_arrays (
       .clk               (clk),
       .rst_n             (rst_n),
-      .init_done         (pipe_init_done),
+      .init_done         (arrays_init_done),
       .read_p1           (valid_p1),
       .read_bank_p1      (bank_of(pass_p1.line_addr)),
       .read_sf_index_p1  (pass_p1.line_addr[SF_SET_WIDTH-1:BANK_WIDTH]),
