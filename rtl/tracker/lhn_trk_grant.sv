@@ -105,10 +105,11 @@ module lhn_trk_grant
         .empty     (fifo_empty[class_index])
     );
 
+    // The head is read from a register, off the index path of the entry views
     lhn_fifo #(
         .WIDTH  (ENTRY_WIDTH),
         .DEPTH  (LINK_DEPTH),
-        .OUT_REG(1'b0)
+        .OUT_REG(1'b1)
     ) u_link_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
