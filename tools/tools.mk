@@ -21,5 +21,8 @@ ELAB_RUN  := $(TOOLS_DIR)/gatesyn_elab.sh
 SYNTH_RUN := $(TOOLS_DIR)/gatesyn_synth.sh
 PNR_RUN   := $(TOOLS_DIR)/laypnr_flow.sh
 
+# Top-level tests on the synthesized netlist
+GATESIM_RUN := $(TOOLS_DIR)/poppy_gatesim.sh
+
 # Commands whose presence CI checks
 TEAM_TOOLS := poppy gatesyn
