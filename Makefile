@@ -40,7 +40,7 @@ for list in $$lists; do \
 done
 endef
 
-.PHONY: lint test elab model synth pnr mutants formal coverage clean
+.PHONY: lint test elab model synth pnr gatesim mutants formal coverage clean
 
 # -----------------------------------------------------------------------------
 # CI targets
@@ -95,6 +95,13 @@ pnr:
 	@if [[ ! -f $(PNR_RUN) ]]; then \
 	  echo "pnr: the layout script $(PNR_RUN) is not yet written"; exit 1; fi
 	$(PNR_RUN)
+
+# Top-level tests on the netlist of make synth (TOP=lhn_top), by default
+# smoke_read and smoke_writeback
+gatesim:
+	@if [[ ! -f $(GATESIM_RUN) ]]; then \
+	  echo "gatesim: the gate-level script $(GATESIM_RUN) is not yet written"; exit 1; fi
+	TESTS="$(TESTS)" $(GATESIM_RUN)
 
 # -----------------------------------------------------------------------------
 # Formal and coverage

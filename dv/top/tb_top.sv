@@ -113,11 +113,13 @@ module tb_top;
   // flops it drives no edge, and they would keep their random values until the
   // first clock edge. Its output is held high until time 1 so that it always
   // falls, at release or when reset falls.
+`ifndef LHN_GATE_LEVEL
   initial begin
     force u_dut.rst_sync_n = 1'b1;
     #1;
     release u_dut.rst_sync_n;
   end
+`endif
 
   // ---------------------------------------------------------------------------
   // Design
@@ -197,6 +199,27 @@ module tb_top;
   io_reset_quiet_a : assert property (@(posedge clk)
     !ctl.rst_n |-> !io_if.aw_ready && !io_if.w_ready && !io_if.ar_ready && !io_if.b_valid &&
                    !io_if.r_valid);
+
+`ifdef LHN_GATE_LEVEL
+  // ---------------------------------------------------------------------------
+  // Known control outputs of the netlist
+  // ---------------------------------------------------------------------------
+
+  // The netlist starts from unknown values, and from the first reset on every
+  // valid, ready, credit and interrupt output must be known
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+  always @(negedge ctl.rst_n) reset_seen = 1'b1;
+
+  control_known_a : assert property (@(posedge clk)
+    reset_seen |-> !$isunknown({hn_rn_req_credit, hn_rn_rsp_credit, hn_rn_dat_credit,
+                                hn_rn_snp_valid, hn_rn_rsp_valid, hn_rn_dat_valid,
+                                io_if.aw_ready, io_if.w_ready, io_if.b_valid, io_if.ar_ready,
+                                io_if.r_valid, hn_mem_aw_valid, hn_mem_w_valid, hn_mem_b_ready,
+                                hn_mem_ar_valid, hn_mem_r_ready, apb_if.pready, apb_if.irq}))
+  else $error("control output unknown after reset");
+`endif
 
   // ---------------------------------------------------------------------------
   // Test
