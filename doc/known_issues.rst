@@ -37,17 +37,20 @@ each.
      - Issue
      - Reason
    * - 1
-     - The full top misses 480 MHz at the slow corner by 49.7 ps
-     - Measured by ``make synth`` on the design as shipped (estimate after
-       buffering, 1,946,223 cells, 2,568,124 um2). The failing paths run
-       through the atomics unit's result stage in one slice (P2 to P3, 33
-       logic levels, down to -49.7 ps) and from the pipeline's
-       initialization flag to the slice's REQ ready (-18.8 ps). The
-       tracker's issue pick and the pipeline's SF victim choice, which
-       failed by up to 110.8 ps before, were retimed and now pass. The
-       atomics paths passed with 3.2 ps to spare before the operand poison
-       was added, and a run in between failed them by 11.9 ps, so these
-       paths sit at the edge and vary between runs.
+     - The full top meets 480 MHz at the slow corner by 3.5 ps only
+     - Measured by ``make synth`` twice on the RTL of commit cf551d6
+       (estimate after buffering, 1,938,857 cells, 2,567,388 um2, the same
+       netlist both times). The worst path is the tracker's link pop into
+       its link FIFO's count (3.5 ps), which arrives late from the linking
+       stage. Reading the FIFO's head from its output register took the
+       read mux off the entry-view index path but did not shorten this
+       path, which failed by 23 ps in an earlier run. A link FIFO whose pop
+       moves only a pointer, with no count, was not tried. The pipeline's
+       init flag reaches the slice's REQ ready from a flop of its own
+       through two gates and passes by 4.5 ps, a slack set by the budget at
+       the slice border. The atomics unit's result stage, which failed by
+       up to 49.7 ps, now adds and compares in 16-bit chunks and is no
+       longer among the worst paths.
    * - 2
      - The tracker alone does not route
      - ``make pnr TOP=lhn_tracker`` ended with 1,988 router DRC violations

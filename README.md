@@ -57,6 +57,7 @@ make mutants   # planted faults against their tests
 make model     # protocol model check, run outside CI
 make synth     # synthesis of the full top, run outside CI
 make pnr       # layout of one unit, run outside CI
+make gatesim   # top-level tests on the synthesized netlist, run outside CI
 ```
 
 CI runs `bash .ci/run`, which installs what it uses (ccache and gcc 14
@@ -82,10 +83,12 @@ corner of the reference flow. Open items are in
 | Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 3.95                    | bw_slc_hit    |
 | 16 RD_UNIQUE to one line, order and retries     | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line |
 | 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line_atomic |
-| Clock at the slow corner                        | 480 MHz (2,083 ps) | missed by 49.7 ps | make synth    |
+| Clock at the slow corner                        | 480 MHz (2,083 ps) | met, 3.5 ps to spare | make synth    |
 
-The synthesis figures of the full top (1,946,223 cells, 2,568,124 um2) are
-given with their paths in [syn/README.rst](syn/README.rst).
+The clock figure is of the RTL of commit cf551d6, in two runs that gave
+the same netlist. The synthesis figures of the full top (1,938,857 cells,
+2,567,388 um2) are given with their paths in
+[syn/README.rst](syn/README.rst).
 
 ## Layout
 
