@@ -159,3 +159,11 @@ each.
        the captures, counters and interrupt, but the plan's sweeps over
        every array and slice mask, the ARM self-clear and every interrupt
        enable are not run.
+   * - 17
+     - bw_slc_hit has little margin on its 3.2 beats per cycle for some
+       seeds
+     - It measured 3.38 with its listed seed and 3.26 with seed 7, run once
+       in the second simulator. Delaying the init flag by one cycle moved
+       the listed seed from 3.95 to 3.38 and left seed 7 unchanged, so the
+       figure follows the phase of the traffic against the pipeline's
+       free-running victim LFSR. The cause of the spread was not analysed.

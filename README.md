@@ -80,7 +80,7 @@ corner of the reference flow. Open items are in
 | SLC-hit read, first beat after acceptance       | 18 cycles    | 17 cycles               | lat_slc_hit   |
 | Forward, port to port beyond the owner's time   | 8 cycles     | 8 cycles                | lat_forward   |
 | Forward, whole read less the owner's time       | 26 cycles    | 24 cycles               | lat_forward   |
-| Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 3.95                    | bw_slc_hit    |
+| Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 3.38                    | bw_slc_hit    |
 | 16 RD_UNIQUE to one line, order and retries     | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line |
 | 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line_atomic |
 | Clock at the slow corner                        | 480 MHz (2,083 ps) | met, 3.5 ps to spare | make synth    |
