@@ -164,6 +164,6 @@ each.
        seeds
      - It measured 3.38 with its listed seed and 3.26 with seed 7, run once
        in the second simulator. Delaying the init flag by one cycle moved
-       the listed seed from 3.95 to 3.38 and left seed 7 unchanged, so the
-       figure follows the phase of the traffic against the pipeline's
-       free-running victim LFSR. The cause of the spread was not analysed.
+       the listed seed from 3.95 to 3.38 and left seed 7 unchanged, which
+       points to the phase of the traffic against the pipeline's
+       free-running victim LFSR. That cause was not confirmed.
