@@ -107,6 +107,7 @@ module lhn_io_write
   logic          [     AXI_STRB_WIDTH-1:0] w_strb;
   logic          [           IO_SLOTS-1:0] w_alloc_mask;
   logic          [           IO_SLOTS-1:0] w_ready_mask;
+  logic          [           IO_SLOTS-1:0][IO_SLOT_WIDTH-1:0] w_slot_place;
   logic                                    unused_write;
 
   // Line slots
@@ -339,11 +340,19 @@ module lhn_io_write
   // Line slots
   // ---------------------------------------------------------------------------
 
+  // A wrapping burst can take slots across the end of the ring, so a slot's place in
+  // its burst is found at the slot width. At the line width the difference goes negative.
+  always_comb begin
+    for (int slot = 0; slot < IO_SLOTS; slot++) begin
+      w_slot_place[slot] = IO_SLOT_WIDTH'(slot) - head_q[IO_SLOT_WIDTH-1:0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < IO_SLOTS; slot++) begin
       if (w_alloc_mask[slot]) begin
         slot_line_q[slot] <= w_burst.first_line
-                           + LINE_ADDR_WIDTH'(IO_SLOT_WIDTH'(slot) - head_q[IO_SLOT_WIDTH-1:0])
+                           + LINE_ADDR_WIDTH'(w_slot_place[slot])
                            + ((w_burst.burst == AXI_BURST_INCR) ? LINE_ADDR_WIDTH'(w_index) : '0);
         slot_txn_q[slot] <= w_ptr_q[IO_TABLE_WIDTH-1:0];
       end
