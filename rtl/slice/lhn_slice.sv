@@ -154,6 +154,8 @@ module lhn_slice
   logic                       maint_trk_stall;
   logic [NUM_BANKS-1:0]       maint_trk_bank_block;
   logic                       maint_trk_pass_armed;
+  logic                       dout_trk_da_done_valid;
+  logic [ENTRY_WIDTH-1:0]     dout_trk_da_done_entry;
   logic                       trk_maint_window;
 
   logic                       trk_dout_valid;
@@ -276,6 +278,8 @@ module lhn_slice
     .da_trk_rd_done_valid  (da_trk_rd_done_valid),
     .da_trk_rd_done_entry  (da_trk_rd_done_entry),
     .da_trk_space_freed    (da_trk_space_freed),
+    .dout_trk_da_done_valid(dout_trk_da_done_valid),
+    .dout_trk_da_done_entry(dout_trk_da_done_entry),
     .trk_mem_wr_valid      (trk_mem_wr_valid),
     .trk_mem_wr            (trk_mem_wr),
     .mem_trk_wr_ready      (mem_trk_wr_ready),
@@ -552,6 +556,8 @@ module lhn_slice
     .da_dout_valid  (da_dout_valid),
     .da_dout        (da_dout),
     .dout_da_ready  (dout_da_ready),
+    .dout_trk_da_done_valid(dout_trk_da_done_valid),
+    .dout_trk_da_done_entry(dout_trk_da_done_entry),
     .mem_dout_valid (mem_dout_valid),
     .mem_dout       (mem_dout),
     .dout_mem_ready (dout_mem_ready),

@@ -19,6 +19,10 @@ module lhn_slice_dout
     input  lhn_dat_t da_dout,
     output logic     dout_da_ready,
 
+    // Entries whose direct reads have left the data array
+    output logic                   dout_trk_da_done_valid,
+    output logic [ENTRY_WIDTH-1:0] dout_trk_da_done_entry,
+
     // Memory reads
     input  logic     mem_dout_valid,
     input  lhn_dat_t mem_dout,
@@ -103,6 +107,33 @@ module lhn_slice_dout
   assign dout_da_ready  = grant[SrcDa] && out_ready;
   assign dout_mem_ready = grant[SrcMem] && out_ready;
   assign dout_trk_ready = grant[SrcTrk] && out_ready;
+
+  // ---------------------------------------------------------------------------
+  // Direct read completion
+  // ---------------------------------------------------------------------------
+
+  logic                   da_done_d;
+  logic                   da_done_q;
+  logic [ENTRY_WIDTH-1:0] da_done_entry_q;
+
+  assign da_done_d = da_dout_valid && dout_da_ready && da_dout.beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      da_done_q <= 1'b0;
+    end else begin
+      da_done_q <= da_done_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (da_done_d) begin
+      da_done_entry_q <= da_dout.htid[ENTRY_WIDTH-1:0];
+    end
+  end
+
+  assign dout_trk_da_done_valid = da_done_q;
+  assign dout_trk_da_done_entry = da_done_entry_q;
 
   // ---------------------------------------------------------------------------
   // Output register

@@ -30,8 +30,8 @@ module lhn_slice_dout_chk
   // ---------------------------------------------------------------------------
 
   // A line is named by its target port and txn_id. The HTID does not name it,
-  // because a READ_ONCE entry can free and take a new line while the data
-  // array still holds its beats.
+  // because a READ_ONCE entry is freed once its last beat has left the data
+  // array, and can take a new line while that beat is still in this merge.
   localparam int unsigned LineKeyWidth = PORT_ID_WIDTH + TXN_ID_WIDTH;
   localparam int unsigned LineKeys = 1 << LineKeyWidth;
 

@@ -90,6 +90,10 @@ module lhn_tracker
     input  logic        [ENTRY_WIDTH-1:0] da_trk_rd_done_entry,
     input  logic                          da_trk_space_freed,
 
+    // Last beats of direct data array reads, as they leave the array
+    input logic                   dout_trk_da_done_valid,
+    input logic [ENTRY_WIDTH-1:0] dout_trk_da_done_entry,
+
     // Memory writes and fills
     output logic                          trk_mem_wr_valid,
     output lhn_wbb_wr_t                   trk_mem_wr,
@@ -262,6 +266,8 @@ module lhn_tracker
         .ack_entry        (ack_entry),
         .da_rd_done_valid (da_trk_rd_done_valid),
         .da_rd_done_entry (da_trk_rd_done_entry),
+        .da_out_done_valid(dout_trk_da_done_valid),
+        .da_out_done_entry(dout_trk_da_done_entry),
         .mem_rd_done_valid(mem_trk_rd_done_valid),
         .mem_rd_done_entry(mem_trk_rd_done_entry),
         .mem_rd_done_err  (mem_trk_rd_done_err),

@@ -40,6 +40,8 @@ module lhn_tracker_chk
     input logic           [NUM_ENTRIES-1:0] link_en,
     input logic           [NUM_ENTRIES-1:0] pass_en,
     input logic           [NUM_CLASSES-1:0] link_pop,
+    input logic                             da_out_done_valid,
+    input logic           [ENTRY_WIDTH-1:0] da_out_done_entry,
     input logic                             maint_trk_pass_armed,
     input logic                             maint_trk_pass_valid,
     input logic                             trk_pipe_pass_valid,
@@ -221,6 +223,16 @@ module lhn_tracker_chk
   else $error("atomic result for entry %0d, which runs no atomic", atomic_trk_rsp_entry);
 
   // ---------------------------------------------------------------------------
+  // Direct data array reads
+  // ---------------------------------------------------------------------------
+
+  // A beat that leaves the array after its entry was freed or reused carries
+  // an HTID that names another transaction
+  a_da_done_live :
+  assert property (da_out_done_valid |-> (entry_view[da_out_done_entry].phase == PHASE_WORK))
+  else $error("direct read of entry %0d left the data array after it finished", da_out_done_entry);
+
+  // ---------------------------------------------------------------------------
   // Allocation and issue
   // ---------------------------------------------------------------------------
 
@@ -337,6 +349,8 @@ bind lhn_tracker lhn_tracker_chk u_lhn_tracker_chk (
     .link_en              (link_en),
     .pass_en              (pass_en),
     .link_pop             (link_pop),
+    .da_out_done_valid    (dout_trk_da_done_valid),
+    .da_out_done_entry    (dout_trk_da_done_entry),
     .maint_trk_pass_armed (maint_trk_pass_armed),
     .maint_trk_pass_valid (maint_trk_pass_valid),
     .trk_pipe_pass_valid  (trk_pipe_pass_valid),

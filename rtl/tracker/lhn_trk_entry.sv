@@ -44,6 +44,8 @@ module lhn_trk_entry
     input logic            [ENTRY_WIDTH-1:0] ack_entry,
     input logic                              da_rd_done_valid,
     input logic            [ENTRY_WIDTH-1:0] da_rd_done_entry,
+    input logic                              da_out_done_valid,
+    input logic            [ENTRY_WIDTH-1:0] da_out_done_entry,
     input logic                              mem_rd_done_valid,
     input logic            [ENTRY_WIDTH-1:0] mem_rd_done_entry,
     input logic                              mem_rd_done_err,
@@ -136,6 +138,8 @@ module lhn_trk_entry
   logic                                    snp_wait_d;
   logic                                    da_rd_wait_q;
   logic                                    da_rd_wait_d;
+  logic                                    da_out_wait_q;
+  logic                                    da_out_wait_d;
   logic                                    mem_rd_wait_q;
   logic                                    mem_rd_wait_d;
   logic             [BEAT_COUNT_WIDTH-1:0] beats_q;
@@ -173,6 +177,7 @@ module lhn_trk_entry
   logic                                    snp_hit;
   logic                                    ack_hit;
   logic                                    da_rd_hit;
+  logic                                    da_out_hit;
   logic                                    mem_rd_hit;
   logic                                    da_wr_hit;
   logic                                    mem_wr_hit;
@@ -202,6 +207,7 @@ module lhn_trk_entry
   assign snp_hit    = snp_done_valid && (snp_done_entry == Index);
   assign ack_hit    = ack_valid && (ack_entry == Index);
   assign da_rd_hit  = da_rd_done_valid && (da_rd_done_entry == Index);
+  assign da_out_hit = da_out_done_valid && (da_out_done_entry == Index);
   assign mem_rd_hit = mem_rd_done_valid && (mem_rd_done_entry == Index);
   assign da_wr_hit  = da_wr_done_valid && (da_wr_done_entry == Index);
   assign mem_wr_hit = mem_wr_done_valid && (mem_wr_done_entry == Index);
@@ -243,7 +249,8 @@ module lhn_trk_entry
   assign data_ready = !snp_wait_q && !da_rd_wait_q && !mem_rd_wait_q && (beats_q == '0);
   assign writes_busy = da_wr_pending_q || da_wr_wait_q || mem_wr_pending_q || mem_wr_wait_q;
   assign exec_busy = exec_pending_q || exec_wait_q;
-  assign work_done   = !(snp_wait_q || da_rd_wait_q || mem_rd_wait_q || (beats_q != '0) ||
+  assign work_done   = !(snp_wait_q || da_rd_wait_q || da_out_wait_q || mem_rd_wait_q ||
+                         (beats_q != '0) ||
                          ack_wait_q || go_pending_q || rsp_pending_q || dout_pending_q ||
                          dout_wait_q || writes_busy || exec_busy);
 
@@ -423,6 +430,7 @@ module lhn_trk_entry
     need_complete_d  = need_complete_q;
     snp_wait_d       = snp_wait_q;
     da_rd_wait_d     = da_rd_wait_q;
+    da_out_wait_d    = da_out_wait_q;
     mem_rd_wait_d    = mem_rd_wait_q;
     beats_d          = beats_q;
     ack_wait_d       = ack_wait_q;
@@ -456,6 +464,10 @@ module lhn_trk_entry
       need_complete_d = result.need_complete;
       snp_wait_d = result.snoop_sent;
       da_rd_wait_d = (result_src == SRC_SLC) && result_to_buf;
+      // A direct read that no COMP_ACK follows holds the entry until its
+      // last beat has left the data array, because the array's error record
+      // takes its line, port and opcode from the entry
+      da_out_wait_d = (result_src == SRC_SLC) && !result_to_buf && !result.wait_ack;
       mem_rd_wait_d = (result_src == SRC_MEM);
       beats_d = result_go ? (is_atomic ? BEAT_COUNT_WIDTH'(1) : BEAT_COUNT_WIDTH'(2)) : '0;
       ack_wait_d = result.wait_ack;
@@ -495,6 +507,9 @@ module lhn_trk_entry
     // Data arrival
     if (da_rd_hit) begin
       da_rd_wait_d = 1'b0;
+    end
+    if (da_out_hit) begin
+      da_out_wait_d = 1'b0;
     end
     if (mem_rd_hit) begin
       mem_rd_wait_d = 1'b0;
@@ -598,6 +613,7 @@ module lhn_trk_entry
       need_complete_q  <= 1'b0;
       snp_wait_q       <= 1'b0;
       da_rd_wait_q     <= 1'b0;
+      da_out_wait_q    <= 1'b0;
       mem_rd_wait_q    <= 1'b0;
       beats_q          <= '0;
       ack_wait_q       <= 1'b0;
@@ -628,6 +644,7 @@ module lhn_trk_entry
       need_complete_q  <= need_complete_d;
       snp_wait_q       <= snp_wait_d;
       da_rd_wait_q     <= da_rd_wait_d;
+      da_out_wait_q    <= da_out_wait_d;
       mem_rd_wait_q    <= mem_rd_wait_d;
       beats_q          <= beats_d;
       ack_wait_q       <= ack_wait_d;

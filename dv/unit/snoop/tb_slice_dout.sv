@@ -54,31 +54,35 @@ module tb_slice_dout;
   // Design under test
   // ---------------------------------------------------------------------------
 
-  logic     in_valid       [Sources];
-  lhn_dat_t in_beat        [Sources];
-  logic     in_ready       [Sources];
-  logic     dout_fab_valid;
-  lhn_dat_t dout_fab;
-  logic     fab_dout_ready;
+  logic                       in_valid       [Sources];
+  lhn_dat_t                   in_beat        [Sources];
+  logic                       in_ready       [Sources];
+  logic                       dout_fab_valid;
+  lhn_dat_t                   dout_fab;
+  logic                       fab_dout_ready;
+  logic                       da_done_valid;
+  logic     [ENTRY_WIDTH-1:0] da_done_entry;
 
   lhn_slice_dout u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fwd_dout_valid(in_valid[0]),
-      .fwd_dout      (in_beat[0]),
-      .dout_fwd_ready(in_ready[0]),
-      .da_dout_valid (in_valid[1]),
-      .da_dout       (in_beat[1]),
-      .dout_da_ready (in_ready[1]),
-      .mem_dout_valid(in_valid[2]),
-      .mem_dout      (in_beat[2]),
-      .dout_mem_ready(in_ready[2]),
-      .trk_dout_valid(in_valid[3]),
-      .trk_dout      (in_beat[3]),
-      .dout_trk_ready(in_ready[3]),
-      .dout_fab_valid(dout_fab_valid),
-      .dout_fab      (dout_fab),
-      .fab_dout_ready(fab_dout_ready)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fwd_dout_valid        (in_valid[0]),
+      .fwd_dout              (in_beat[0]),
+      .dout_fwd_ready        (in_ready[0]),
+      .da_dout_valid         (in_valid[1]),
+      .da_dout               (in_beat[1]),
+      .dout_da_ready         (in_ready[1]),
+      .dout_trk_da_done_valid(da_done_valid),
+      .dout_trk_da_done_entry(da_done_entry),
+      .mem_dout_valid        (in_valid[2]),
+      .mem_dout              (in_beat[2]),
+      .dout_mem_ready        (in_ready[2]),
+      .trk_dout_valid        (in_valid[3]),
+      .trk_dout              (in_beat[3]),
+      .dout_trk_ready        (in_ready[3]),
+      .dout_fab_valid        (dout_fab_valid),
+      .dout_fab              (dout_fab),
+      .fab_dout_ready        (fab_dout_ready)
   );
 
   // ---------------------------------------------------------------------------
@@ -147,10 +151,15 @@ module tb_slice_dout;
   endfunction
 
   // Handshakes are sampled at the falling edge, where every input and output has settled
-  logic     taken_sample     [Sources];
-  lhn_dat_t beat_sample      [Sources];
-  logic     out_taken_sample;
-  lhn_dat_t out_beat_sample;
+  logic                          taken_sample      [Sources];
+  lhn_dat_t                      beat_sample       [Sources];
+  logic                          out_taken_sample;
+  lhn_dat_t                      out_beat_sample;
+  logic                          done_sample;
+  logic        [ENTRY_WIDTH-1:0] done_entry_sample;
+  logic                          done_due;
+  logic        [ENTRY_WIDTH-1:0] done_due_entry;
+  int unsigned                   done_seen;
 
   task automatic step();
     @(negedge clk);
@@ -158,8 +167,21 @@ module tb_slice_dout;
       taken_sample[source] = in_valid[source] && in_ready[source];
       beat_sample[source]  = in_beat[source];
     end
-    out_taken_sample = dout_fab_valid && fab_dout_ready;
-    out_beat_sample  = dout_fab;
+    out_taken_sample  = dout_fab_valid && fab_dout_ready;
+    out_beat_sample   = dout_fab;
+    done_sample       = da_done_valid;
+    done_entry_sample = da_done_entry;
+
+    // Every last beat taken from the data array names its entry in the next cycle
+    if (done_sample !== done_due) begin
+      fail($sformatf("direct read done %0b, expected %0b", done_sample, done_due));
+    end else if (done_sample && (done_entry_sample !== done_due_entry)) begin
+      fail($sformatf(
+           "direct read done for entry %0d, expected %0d", done_entry_sample, done_due_entry));
+    end
+    if (done_sample) done_seen++;
+    done_due       = taken_sample[1] && beat_sample[1].beat;
+    done_due_entry = beat_sample[1].htid[ENTRY_WIDTH-1:0];
 
     // Inputs change a little after the edge, away from the sampling of the bound checker
     @(posedge clk);
@@ -240,6 +262,9 @@ module tb_slice_dout;
     fwd_late       = 0;
     fwd_checked    = 0;
     fwd_timing     = 1'b0;
+    done_due       = 1'b0;
+    done_due_entry = '0;
+    done_seen      = 0;
     for (int source = 0; source < Sources; source++) begin
       in_valid[source] = 1'b0;
       in_beat[source]  = '0;
@@ -284,7 +309,9 @@ module tb_slice_dout;
     end
     drain();
 
-    $display("tb_slice_dout: %0d beats delivered, %0d forwards timed", delivered, fwd_checked);
+    if (done_seen == 0) fail("no direct read done seen");
+    $display("tb_slice_dout: %0d beats delivered, %0d forwards timed, %0d read dones", delivered,
+             fwd_checked, done_seen);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

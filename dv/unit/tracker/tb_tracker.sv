@@ -208,6 +208,8 @@ module tb_tracker;
   lhn_buf_wr_t              da_fill;
   logic                     da_rd_done_valid;
   logic             [  5:0] da_rd_done_entry;
+  logic                     da_port_done_valid;
+  logic             [  5:0] da_port_done_entry;
   logic                     da_space;
   logic                     mem_wr_valid;
   lhn_wbb_wr_t              mem_wr;
@@ -331,6 +333,8 @@ module tb_tracker;
       .da_trk_rd_done_valid     (da_rd_done_valid),
       .da_trk_rd_done_entry     (da_rd_done_entry),
       .da_trk_space_freed       (da_space),
+      .dout_trk_da_done_valid   (da_port_done_valid),
+      .dout_trk_da_done_entry   (da_port_done_entry),
       .trk_mem_wr_valid         (mem_wr_valid),
       .trk_mem_wr               (mem_wr),
       .mem_trk_wr_ready         (mem_wr_ready),
@@ -404,6 +408,7 @@ module tb_tracker;
   fill_item_t        mem_q            [            $];
   fill_item_t        da_q             [            $];
   event_item_t       da_done_q        [            $];
+  event_item_t       port_done_q      [            $];
   event_item_t       mem_done_q       [            $];
   event_item_t       completion_q     [            $];
   arrival_t          arrivals         [            $];
@@ -1022,11 +1027,18 @@ module tb_tracker;
       end
       PLAN_READ_ONCE: begin
         value.resp          = RESP_DATA;
-        value.data_src      = SRC_MEM;
-        txns[t].fill        = FILL_MEM;
-        txns[t].mem_err     = chance(knob_mem_err_percent);
         txns[t].events_left = 1;
-        mem_done_q.push_back('{txn: t, due: plan_base + rand_range(0, 8)});
+        if (chance(50)) begin
+          value.data_src  = SRC_MEM;
+          txns[t].fill    = FILL_MEM;
+          txns[t].mem_err = chance(knob_mem_err_percent);
+          mem_done_q.push_back('{txn: t, due: plan_base + rand_range(0, 8)});
+        end else begin
+          // A direct SLC read, whose last beat may wait long on DAT out
+          value.data_src = SRC_SLC;
+          value.slc_hit  = 1'b1;
+          port_done_q.push_back('{txn: t, due: plan_base + rand_range(0, 40)});
+        end
       end
       PLAN_PROTOCOL_ERROR: begin
         value.resp           = RESP_ERROR;
@@ -2240,6 +2252,20 @@ module tb_tracker;
       event_done(t);
     end
 
+    // The entry must still be held when its direct read's last beat leaves
+    da_port_done_valid <= 1'b0;
+    if ((port_done_q.size() != 0) && (port_done_q[0].due <= next)) begin
+      int t;
+      event_item_t item;
+      item = port_done_q.pop_front();
+      t    = item.txn;
+      if (entry_owner(txns[t].entry, "direct read done") == t) begin
+        da_port_done_valid <= 1'b1;
+        da_port_done_entry <= 6'(txns[t].entry);
+        event_done(t);
+      end
+    end
+
     da_rd_done_valid <= 1'b0;
     da_wr_done_valid <= 1'b0;
     if ((da_done_q.size() != 0) && (da_done_q[0].due <= next)) begin
@@ -2539,6 +2565,8 @@ module tb_tracker;
     da_fill           = '0;
     da_rd_done_valid  = 1'b0;
     da_rd_done_entry  = '0;
+    da_port_done_valid = 1'b0;
+    da_port_done_entry = '0;
     da_space          = 1'b0;
     mem_wr_ready      = 1'b1;
     mem_wr_done_valid = 1'b0;
@@ -2579,6 +2607,7 @@ module tb_tracker;
     mem_q.delete();
     da_q.delete();
     da_done_q.delete();
+    port_done_q.delete();
     mem_done_q.delete();
     completion_q.delete();
     arrivals.delete();
