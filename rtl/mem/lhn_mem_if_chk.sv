@@ -51,7 +51,11 @@ module lhn_mem_if_chk
     input logic                                  port_push,
     input logic                                  out_full,
     input logic                                  rd_done_port,
-    input logic                                  line_buf_done
+    input logic                                  line_buf_done,
+    input logic                                  hold_read,
+    input logic            [     DATA_WIDTH-1:0] hold_data,
+    input logic                                  line_active,
+    input logic                                  line_last
 );
 
   localparam int unsigned SeqWidth = 16;
@@ -363,6 +367,16 @@ module lhn_mem_if_chk
   assert property (!(rd_done_port && line_buf_done))
   else $error("lhn_mem_if requester and buffer reads done in one cycle");
 
+  // Beat 0 of a line is taken from the hold RAM's output for as long as the
+  // line buffer stalls it, so no other line may read the RAM until this line ends
+  a_hold_read_free :
+  assert property (hold_read |-> !line_active || line_last)
+  else $error("lhn_mem_if hold RAM read while a line is still in the output stage");
+
+  a_hold_data_stable :
+  assert property (line_active && !line_last |=> $stable(hold_data))
+  else $error("lhn_mem_if hold RAM output changed under a waiting line");
+
   a_maint_idle :
   assert property (mem_maint_idle |-> write_live_q == '0)
   else $error("lhn_mem_if reports idle with writes pending");
@@ -413,5 +427,9 @@ bind lhn_mem_if lhn_mem_if_chk u_lhn_mem_if_chk (
     .port_push               (u_rd.port_push),
     .out_full                (u_rd.out_full),
     .rd_done_port            (u_rd.rd_done_port),
-    .line_buf_done           (u_rd.line_buf_done)
+    .line_buf_done           (u_rd.line_buf_done),
+    .hold_read               (u_rd.hold_read),
+    .hold_data               (u_rd.hold_data),
+    .line_active             (u_rd.line_active),
+    .line_last               (u_rd.line_last)
 );
