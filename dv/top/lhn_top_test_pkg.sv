@@ -401,6 +401,7 @@ package lhn_top_test_pkg;
         "reg_maint_before_init":  reg_maint_before_init();
         "io_bursts":              io_bursts();
         "io_page_burst":          io_page_burst();
+        "io_wrap_ring":           io_wrap_ring();
         "io_ordering":            io_ordering();
         "io_outstanding":         io_outstanding();
         "io_errors":              io_errors();
@@ -2985,6 +2986,28 @@ package lhn_top_test_pkg;
       env.io.submit(b);
       env.wait_burst(b);
       b = env.io.make(1'b0, page, AXI_BURST_INCR, 4, 255, 5);
+      env.io.submit(b);
+      env.wait_burst(b);
+    endtask
+
+    // One-line writes take every write slot but the last three, so the
+    // wrapping write after them takes slots 29 to 31 and 0. Its lines are
+    // read back.
+    task io_wrap_ring();
+      lhn_io_burst       singles[$];
+      lhn_io_burst       b;
+      bit [PA_WIDTH-1:0] block;
+      for (int k = 0; k < int'(lhn_io_pkg::IO_SLOTS) - 3; k++) begin
+        b = env.io.make(1'b1, lhn_addr_of(fresh_line()), AXI_BURST_INCR, 5, 1, k % 8);
+        env.io.submit(b);
+        singles.push_back(b);
+      end
+      foreach (singles[k]) env.wait_burst(singles[k]);
+      block = lhn_addr_of(fresh_line()) & ~PA_WIDTH'(8'hFF);
+      b = env.io.make(1'b1, block | PA_WIDTH'(8'h20), AXI_BURST_WRAP, 5, 7, 1);
+      env.io.submit(b);
+      env.wait_burst(b);
+      b = env.io.make(1'b0, block, AXI_BURST_INCR, 5, 7, 2);
       env.io.submit(b);
       env.wait_burst(b);
     endtask
