@@ -202,6 +202,13 @@ pass (the completion pass) to update the SF or the SLC, or frees itself and
 wakes the next entry of its chain. A COMP_ACK frees nothing unless it is the
 last event the entry waits for.
 
+A READ_ONCE answered from the SLC without a snoop waits for one more event,
+the last beat of its data array read being taken by the slice's DAT out
+merge. The data array fills the error capture of a beat with the line, port
+and opcode held by the entry, so the entry is not freed while any beat of
+its read is still in the array. An entry is free for reuse only when no
+data array or memory read still names it.
+
 Forwarded data bypasses the tracker. A DAT_FWD beat from the owner is steered
 at the slice input straight to the slice's DAT out merge, which passes it to
 the fabric within two cycles when the path is free.
@@ -401,7 +408,9 @@ line with SLVERR or DECERR on either beat is delivered with resp_err and
 poison on both beats and state I, so beat 0 of every read is held until
 beat 1's response is known. A read into a line buffer writes both beats
 after that, poisoned when the line failed, and reports the read done once
-beat 1 is written.
+beat 1 is written. Beat 0 waits in a RAM indexed by entry and is written
+from that RAM's output, which must hold while the line buffer stalls, so no
+other line reads the RAM until the waiting line's last beat has been taken.
 
 Writes leave from the 16-line write-back buffer, with AWIDs from a 32-entry
 write table that holds each address until its B response. A write whose

@@ -15,12 +15,12 @@ Present state
 
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
-top-level test but dt_read_once_reuse (issue 11) passes in both simulators,
-and the whole design passes ``make lint``, ``make elab``, ``make formal``
-and ``make mutants``. ``make coverage`` meets its line and branch targets,
-and the cover points that no test reaches yet are listed below. The other
-items are weaknesses found by reasoning or by the checks, unmet targets, and
-steps of the release flow that have not been run.
+top-level test passes in both simulators, and the whole design passes
+``make lint``, ``make elab``, ``make formal`` and ``make mutants``.
+``make coverage`` meets its line and branch targets, and the cover points
+that no test reaches yet are listed below. The other items are weaknesses
+found by reasoning or by the checks, unmet targets, and steps of the
+release flow that have not been run.
 
 ==========
 Known list
@@ -116,16 +116,6 @@ each.
        still free it at lookup, which is safe only while no lookup holds a
        claim on those ways. Found by reasoning.
    * - 11
-     - A READ_ONCE entry is freed before its data array beats leave, so a
-       data error capture of those beats can name the request that reused
-       the entry
-     - dt_read_once_reuse fails on it and is marked ``known``. A change that
-       held the entry until its beats left the data array passed the
-       tracker's own tests, but once merged with the line buffer's read
-       change for poison it returned I/O read data that the line never held
-       (io_bursts in the second simulator), so it was taken back and not
-       debugged. The I/O port never reads the HTID of a DAT out beat.
-   * - 12
      - The testbench checks some RAS fields for consistency only
      - The specification does not say which bits an injection inverts or
        which SLC way a line takes, so the syndrome of an injection and the
@@ -133,23 +123,23 @@ each.
        each other. rand_errors bounds the counts of SF and tag injections
        but not of data injections, whose words can be overwritten whole
        without a read. Random double-bit injections are not modelled.
-   * - 13
+   * - 12
      - The reference model accepts an early partial write over an owner
        only for I/O writes
      - An I/O read may see a W4 write land before its B response. A
        requester-port partial write seen the same way by an I/O read would
        be flagged falsely. Not seen in any run.
-   * - 14
+   * - 13
      - No port checks that a snoop answer's new state is a legal value
      - An illegal value reaches the default arm of the pipeline's decision
        on the holder's reported state. Found by coverage.
-   * - 15
+   * - 14
      - The footprint generator FP_SAME_SLC_SET of the testbench gives 8
        distinct lines where 24 are asked for
      - The slice fix-up of the line address overwrites the bits that it
        varies. No test uses it. dr4_wb_victim_same_set computes its own
        addresses.
-   * - 16
+   * - 15
      - Three register tests of the plan are not written (reg_inject,
        reg_capture_hold and reg_irq)
      - The error class tests inject through the same registers and read

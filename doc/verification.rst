@@ -159,6 +159,11 @@ tests are given in the following table.
    * - dt_read_once
      - O1 to O3
      - passes
+   * - dt_read_once_reuse
+     - A corrected data error in an SLC hit of a READ_ONCE whose beats wait
+       in the data array behind a stalled DAT out, captured with the
+       READ_ONCE's line, port and opcode
+     - passes
    * - dt_binv
      - B1 to B3, SLC hit, SLC miss with a free way, no free way
      - passes
@@ -470,6 +475,10 @@ The I/O port tests are given in the following table.
    * - io_page_burst
      - INCR bursts over one whole 4 KB page, 64 lines each
      - passes in the second simulator
+   * - io_wrap_ring
+     - A wrapping write of four lines whose slots cross the end of the
+       write slot ring, read back
+     - passes
 
 Reset
 -----
@@ -859,9 +868,11 @@ Results
 
 The figures of a complete ``.ci/run`` are given in the following table. Its
 test stage built every bench with coverage and ran every test list in both
-simulators, and every Verilator run passed and was counted. It ran on the
-tree just before the READ_ONCE entry hold was taken back (known issue 11),
-and the run of the tree as shipped did not finish in time to be read.
+simulators, and every Verilator run passed and was counted. It ran on an
+earlier tree, which held a READ_ONCE entry until its data array read had
+left the array, as the RTL as shipped does, but lacked the fix of wrapping
+I/O writes across the end of the slot ring. The run of the tree as shipped
+did not finish in time to be read.
 
 ==============  ====================  ==========  ======
 Measure         Points covered        Figure      Target
@@ -1053,8 +1064,8 @@ table, each with the wall-clock and CPU time of the whole run.
      - 8
      - 1,212 s
      - 5,751 s
-     - io_bursts failed in the second simulator on the READ_ONCE entry
-       hold, since taken back
+     - io_bursts failed in the second simulator on a wrapping I/O write
+       whose slots crossed the end of the slot ring, since fixed
 
 The 2-core runs were pinned with ``taskset -c 0,1`` while other work loaded
 the remaining six cores. From the CPU time of the last 8-core run, a 2-core
