@@ -15,12 +15,12 @@ Present state
 
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
-top-level test but dt_read_once_reuse (issue 10) passes in both simulators,
-and the whole design passes ``make lint``, ``make elab``, ``make formal``
-and ``make mutants``. ``make coverage`` meets its line and branch targets,
-and the cover points that no test reaches yet are listed below. The other
-items are weaknesses found by reasoning or by the checks, unmet targets, and
-steps of the release flow that have not been run.
+top-level test passes in both simulators, and the whole design passes
+``make lint``, ``make elab``, ``make formal`` and ``make mutants``.
+``make coverage`` meets its line and branch targets, and the cover points
+that no test reaches yet are listed below. The other items are weaknesses
+found by reasoning or by the checks, unmet targets, and steps of the
+release flow that have not been run.
 
 ==========
 Known list
@@ -111,16 +111,6 @@ each.
      - An owner that breaks the protocol and answers without data is not
        detected, and the bytes not written are stored undefined rather than
        poisoned. Found by reasoning.
-   * - 10
-     - A READ_ONCE entry is freed before its data array beats leave, so a
-       data error capture of those beats can name the request that reused
-       the entry
-     - dt_read_once_reuse fails on it and is marked ``known``. A change that
-       held the entry until its beats left the data array passed the
-       tracker's own tests, but once merged with the line buffer's read
-       change for poison it returned I/O read data that the line never held
-       (io_bursts in the second simulator), so it was taken back and not
-       debugged. The I/O port never reads the HTID of a DAT out beat.
    * - 11
      - The testbench checks some RAS fields for consistency only
      - The specification does not say which bits an injection inverts or
