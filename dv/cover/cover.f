@@ -1,3 +1,4 @@
+dv/cover/lhn_cover_count_pkg.sv
 dv/cover/lhn_top_cover.sv
 dv/cover/lhn_pipe_cover.sv
 dv/cover/lhn_trk_alloc_cover.sv

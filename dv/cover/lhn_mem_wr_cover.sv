@@ -19,6 +19,11 @@ module lhn_mem_wr_cover
 
   c_write_table_full: cover property (&table_valid_q);
 
+  // Count for directed tests
+  always @(posedge clk) begin
+    if (rst_n && (&table_valid_q)) lhn_cover_count_pkg::add_write_table_full();
+  end
+
 endmodule
 
 bind lhn_mem_wr lhn_mem_wr_cover #(

@@ -192,6 +192,16 @@ module lhn_pipe_cover
   c_wbb_full: cover property (!mem_pipe_wbb_avail);
   c_data_queue_full: cover property (!da_pipe_space);
 
+  // ---------------------------------------------------------------------------
+  // Counts for directed tests
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n && pipe_trk_binv_valid && pipe_trk_binv.claim) lhn_cover_count_pkg::add_sf_claim();
+    if (rst_n && pipe_trk_binv_valid && !pipe_trk_binv.claim) lhn_cover_count_pkg::add_sf_victim();
+    if (rst_n && !mem_pipe_wbb_avail) lhn_cover_count_pkg::add_wbb_full();
+  end
+
 endmodule
 
 bind lhn_pipe lhn_pipe_cover u_lhn_pipe_cover (

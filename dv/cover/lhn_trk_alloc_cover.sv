@@ -40,6 +40,11 @@ module lhn_trk_alloc_cover
   c_pool_general_full: cover property ((is_free & GENERAL_POOL) == '0);
   c_pool_evict_full: cover property ((is_free & EVICT_POOL) == '0);
   c_pool_binv_full: cover property ((is_free & BINV_POOL) == '0);
+
+  // Count for directed tests
+  always @(posedge clk) begin
+    if (rst_n && (is_free & BINV_POOL) == '0) lhn_cover_count_pkg::add_binv_pool_full();
+  end
   c_pool_maint_full: cover property ((is_free & MaintPool) == '0);
 
   // A newcomer retried although an entry is free, because retried requests of its class wait

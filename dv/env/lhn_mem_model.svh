@@ -54,6 +54,7 @@ class lhn_mem_model;
   bit [1:0]          rd_err_beats[lhn_laddr_t];
   lhn_axi_resp_e     wr_err_resp[lhn_laddr_t];
   bit                hold_b;
+  bit                hold_aw;
   bit                interleave;
 
   // Outstanding traffic
@@ -172,7 +173,7 @@ class lhn_mem_model;
       vif.r        = '0;
       return;
     end
-    aw_ready     = rng.chance(int'(cfg.mem_ready_pct));
+    aw_ready     = rng.chance(int'(cfg.mem_ready_pct)) && !hold_aw;
     w_ready      = rng.chance(int'(cfg.mem_ready_pct));
     ar_ready     = rng.chance(int'(cfg.mem_ready_pct));
     vif.aw_ready = aw_ready;
