@@ -90,11 +90,11 @@ class lhn_env;
       end
       FP_SAME_SLC_SET: begin
         for (int i = 0; i < count; i++) begin
-          footprint.push_back(lhn_make_line(1, {4'(i), 10'h2A5}, 28'(i >> 4) + 28'h10));
+          footprint.push_back(lhn_make_line(1, {2'b00, 2'(i), 10'h2A5}, 28'(i >> 2) + 28'h10));
         end
       end
       default: begin
-        for (int i = 0; i < count; i++) footprint.push_back(lhn_make_line(2, {3'(i), 11'h155}, 28'(i >> 3) + 28'h20));
+        for (int i = 0; i < count; i++) footprint.push_back(lhn_make_line(2, {2'b00, 1'(i), 11'h155}, 28'(i >> 1) + 28'h20));
       end
     endcase
     foreach (rn[p]) rn[p].footprint = footprint;
