@@ -424,6 +424,11 @@ package lhn_top_test_pkg;
         "err_mem_read_one_beat_write": err_mem_read_one_beat_write();
         "err_atomic_poisoned_operand": err_atomic_poisoned_operand();
         "dt_read_once_reuse":     dt_read_once_reuse();
+        "sf_free_claim_rows":     sf_free_claim_rows();
+        "mem_write_full":         mem_write_full();
+        "binv_pool_full":         binv_pool_full();
+        "request_all_slices":     request_all_slices();
+        "ptl_write_early_io_read": ptl_write_early_io_read();
         default: begin
           fail($sformatf("no test named %0s", test));
           $fatal(1, "unknown test");
@@ -441,6 +446,9 @@ package lhn_top_test_pkg;
       env.wait_cycles(int'(cfg.run_cycles));
       env.random_traffic(1'b0);
       check(env.ref_home.completions > 0, "no transaction completed");
+      if (name == "dr5_binv_full_sets") begin
+        check(hits("B1") + hits("B2") + hits("B3") > 0, "no back-invalidation of a full SF set");
+      end
       if (cfg.expect_retries) begin
         check(env.ref_home.retries > 0 && env.ref_home.grants > 0,
               $sformatf("the tracker never filled: %0d retries, %0d credit grants", env.ref_home.retries,
@@ -1133,9 +1141,15 @@ package lhn_top_test_pkg;
     endtask
 
     task maint_under_traffic(lhn_maint_op_e op);
+      int binv_prior;
+      int walk_prior;
       env.random_traffic(1'b1);
       env.wait_cycles(2000);
+      binv_prior = hits("B1") + hits("B2") + hits("B3");
+      walk_prior = hits("I1") + hits("I2") + hits("I3");
       maint(op, 42'h0, 42'h3FF_FFFF_FFFF);
+      check(hits("B1") + hits("B2") + hits("B3") > binv_prior, "no back-invalidation while the walk ran");
+      check(hits("I1") + hits("I2") + hits("I3") > walk_prior, "the walk invalidated no line under traffic");
       env.wait_cycles(2000);
       env.random_traffic(1'b0);
     endtask
@@ -1356,21 +1370,6 @@ package lhn_top_test_pkg;
       check(hits("B1") + hits("B3") > 0, "no back-invalidation happened");
     endtask
 
-    task sr2_sf_claim();
-      lhn_laddr_t lines[SF_WAYS+1];
-      lhn_rn_op   ops[$];
-      cfg.snp_delay_max = 200;
-      foreach (lines[i]) lines[i] = sf_set_line(2, 11'h3E1, i);
-
-      // Every way holds a line whose forward waits on a slow owner
-      for (int i = 0; i < SF_WAYS; i++) do_op(i, OP_RD_SHARED, lines[i]);
-      for (int i = 0; i < SF_WAYS; i++) ops.push_back(env.rn[(i + 1) % NUM_REQ_PORTS].issue(OP_RD_SHARED, lines[i]));
-      env.wait_cycles(20);
-      ops.push_back(env.rn[3].issue(OP_RD_UNIQUE, lines[SF_WAYS]));
-      foreach (ops[k]) if (ops[k] != null) env.wait_op(ops[k]);
-      cfg.snp_delay_max = 4;
-    endtask
-
     task cc_io_ptl_dirty();
       string states[2] = '{"UM", "O3"};
       foreach (states[k]) begin
@@ -1416,12 +1415,15 @@ package lhn_top_test_pkg;
     endtask
 
     task dr7_clean_migratory();
+      int owner_prior;
       cfg.weight[ACT_RD_SHARED] = 5;
       cfg.weight[ACT_RD_UNIQUE] = 40;
       cfg.weight[ACT_STORE]     = 40;
       env.random_traffic(1'b1);
       env.wait_cycles(1500);
+      owner_prior = hits("C2") + hits("C3");
       maint(MAINT_CLEAN, 42'h0, 42'h3FF_FFFF_FFFF);
+      check(hits("C2") + hits("C3") > owner_prior, "the clean under traffic took no owner's data");
       env.quiesce();
       maint(MAINT_CLEAN, 42'h0, 42'h3FF_FFFF_FFFF);
       check_memory_clean(42'h0, 42'h3FF_FFFF_FFFF, 1'b1);
@@ -1431,6 +1433,7 @@ package lhn_top_test_pkg;
       lhn_laddr_t              lines[8];
       bit [APB_DATA_WIDTH-1:0] status;
       bit                      err;
+      int                      held;
       foreach (lines[k]) begin
         lines[k] = fresh_line();
         setup(lines[k], "SLC_DIRTY");
@@ -1438,6 +1441,9 @@ package lhn_top_test_pkg;
       foreach (env.mem[s]) env.mem[s].hold_b = 1'b1;
       maint(MAINT_FLUSH, 0, 0, 1'b0);
       env.wait_cycles(3000);
+      held = 0;
+      foreach (env.mem[s]) held += env.mem[s].writes.size();
+      check(held > 0, "no memory write was waiting for its B response");
       env.apb_read(REG_MAINT_STATUS, status, err);
       check(!status[1], "DONE before the held B responses");
       foreach (env.mem[s]) env.mem[s].hold_b = 1'b0;
@@ -3230,6 +3236,7 @@ package lhn_top_test_pkg;
       if (background) begin
         env.random_traffic(1'b1);
         env.wait_cycles(3000);
+        check(env.ref_home.retries > 0, "the background traffic never filled the tracker");
       end
       foreach (ops[p]) begin
         if (atomic) ops[p] = env.rn[p].issue_atomic(line, 8, ATOMIC_ADD, ATOMIC_SIZE_64, 128'(p + 1));
@@ -3407,6 +3414,8 @@ package lhn_top_test_pkg;
         release_line(line);
       end
     endtask
+
+    `include "lhn_top_tests_cover.svh"
 
   endclass
 

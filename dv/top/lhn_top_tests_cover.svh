@@ -1,0 +1,412 @@
+// -----------------------------------------------------------------------------
+// lhn_top_tests_cover.svh
+// Directed tests of claims, full buffers and pools
+// -----------------------------------------------------------------------------
+
+    // -------------------------------------------------------------------------
+    // Contended SF sets
+    // -------------------------------------------------------------------------
+
+    int contenders;
+    bit contention_on;
+
+    // Snoop answers are held for this many cycles while a set is contended
+    localparam int ContendHold = 60;
+
+    // Keeps two RD_UNIQUE requests in flight on one line from three ports.
+    // A port issues only while it neither holds the line nor waits on it,
+    // because two requests in flight can be served in either order.
+    task contend_line(lhn_laddr_t line, int first_port);
+      lhn_rn_op last;
+      lhn_rn_op next;
+      int       ports[3];
+      int       pick;
+      ports[0] = first_port;
+      ports[1] = (first_port + 5) % NUM_REQ_PORTS;
+      ports[2] = (first_port + 10) % NUM_REQ_PORTS;
+      last     = null;
+      while (contention_on) begin
+        pick = -1;
+        while (pick < 0) begin
+          foreach (ports[k]) begin
+            if (pick < 0 && env.rn[ports[k]].state_of(line) == CS_I && !env.rn[ports[k]].by_line.exists(line)) begin
+              pick = ports[k];
+            end
+          end
+          if (pick < 0) env.wait_cycles(1);
+        end
+        next = env.rn[pick].issue(OP_RD_UNIQUE, line);
+        if (last != null) env.wait_op(last);
+        last = next;
+      end
+      if (last != null) env.wait_op(last);
+      contenders--;
+    endtask
+
+    // Starts the contention of a group of lines, each first held by its own port
+    task start_contention(lhn_laddr_t lines[$], int first_port);
+      contention_on = 1'b1;
+      foreach (lines[i]) begin
+        automatic lhn_laddr_t line = lines[i];
+        automatic int         port = (first_port + i) % NUM_REQ_PORTS;
+        contenders++;
+        fork
+          contend_line(line, port);
+        join_none
+      end
+    endtask
+
+    task stop_contention();
+      contention_on = 1'b0;
+      while (contenders > 0) env.wait_cycles(1);
+    endtask
+
+    // Waits for requests made under contention, which the watchdog does not
+    // bound because the contending requests keep completing
+    task wait_bounded(lhn_rn_op ops[$], int limit, string what);
+      bit pending;
+      for (int i = 0; i < limit; i++) begin
+        pending = 1'b0;
+        foreach (ops[k]) if (ops[k] != null && !ops[k].done) pending = 1'b1;
+        if (!pending) return;
+        env.wait_cycles(1);
+      end
+      fail($sformatf("%0s: requests still outstanding %0d cycles into the contention", what, limit));
+    endtask
+
+    task hold_snoops(int cycles);
+      foreach (env.rn[p]) env.rn[p].snoop_hold = cycles;
+    endtask
+
+    // Waits until a snoop of a line has reached a port and is being held there
+    task wait_snoop(int port, lhn_laddr_t line, string what);
+      for (int i = 0; i < 30000; i++) begin
+        foreach (env.rn[port].snp_q[k]) if (env.rn[port].snp_q[k].msg.line_addr == line) return;
+        env.wait_cycles(1);
+      end
+      fail($sformatf("%0s: no snoop of %0s reached port %0d", what, lhn_addr_str(line), port));
+    endtask
+
+    // A later RD_UNIQUE by a port outside the line must invalidate every
+    // other holder, which shows that the SF still records each of them
+    task check_presence(lhn_laddr_t lines[$], int reader, string what);
+      lhn_laddr_t held[$];
+      lhn_rn_op   ops[$];
+      foreach (lines[i]) begin
+        bit other;
+        other = 1'b0;
+        foreach (env.rn[p]) if (p != reader && env.rn[p].state_of(lines[i]) != CS_I) other = 1'b1;
+        if (other) held.push_back(lines[i]);
+      end
+      foreach (held[i]) if (env.rn[reader].state_of(held[i]) != CS_I) ops.push_back(env.rn[reader].evict(held[i]));
+      foreach (ops[k]) env.wait_op(ops[k]);
+      ops.delete();
+      foreach (held[i]) ops.push_back(env.rn[reader].issue(OP_RD_UNIQUE, held[i]));
+      foreach (ops[k]) env.wait_op(ops[k]);
+      foreach (held[i]) begin
+        foreach (env.rn[p]) begin
+          if (p != reader && env.rn[p].state_of(held[i]) != CS_I) begin
+            fail($sformatf("%0s: port %0d kept %0s in %0s after a RD_UNIQUE by port %0d", what, p,
+                           lhn_addr_str(held[i]), env.rn[p].state_of(held[i]).name(), reader));
+          end
+        end
+      end
+    endtask
+
+    // Sixteen lines read at once, line i by port first_port + i
+    task hold_lines(lhn_laddr_t lines[$], int first_port);
+      lhn_rn_op ops[$];
+      foreach (lines[i]) ops.push_back(env.rn[(first_port + i) % NUM_REQ_PORTS].issue(OP_RD_UNIQUE, lines[i]));
+      foreach (ops[k]) env.wait_op(ops[k]);
+    endtask
+
+    // A seventeenth line of a full SF set is read while every way's line
+    // keeps two requests in flight. The read must claim a way and complete
+    // within the bound of the test plan while the contention lasts.
+    task sr2_sf_claim();
+      lhn_laddr_t lines[$];
+      lhn_laddr_t extra;
+      lhn_rn_op   o;
+      int         prior;
+      longint     bound;
+      longint     took;
+      for (int i = 0; i < SF_WAYS; i++) lines.push_back(sf_set_line(2, 11'h3E1, i));
+      extra = sf_set_line(2, 11'h3E1, SF_WAYS);
+      bound = longint'(6 * ContendHold + 300);
+
+      hold_lines(lines, 0);
+      cfg.snp_delay_max = 0;
+      hold_snoops(ContendHold);
+      start_contention(lines, 0);
+      env.wait_cycles(3 * ContendHold);
+
+      // The read is given four times its bound before the contention stops
+      prior = int'(lhn_cover_count_pkg::sf_claims);
+      o     = env.rn[3].issue(OP_RD_SHARED, extra);
+      for (longint i = 0; i < 4 * bound && !o.done; i++) env.wait_cycles(1);
+      if (!o.done) begin
+        fail($sformatf("the read did not complete in %0d cycles while the set stayed contended", 4 * bound));
+        stop_contention();
+        env.wait_op(o);
+      end
+      took = o.done_cycle - o.first_accept;
+      $display("sr2_sf_claim: the read completed %0d cycles after acceptance, %0d claims, %0d lines contended",
+               took, lhn_cover_count_pkg::sf_claims - prior, contenders);
+      check(contenders == SF_WAYS, "the contention ended before the read completed");
+      check(took <= bound, $sformatf("the read took %0d cycles, over the bound of %0d", took, bound));
+      check(int'(lhn_cover_count_pkg::sf_claims) > prior, "no lookup claimed a way");
+
+      stop_contention();
+      hold_snoops(0);
+      cfg.snp_delay_max = 4;
+      lines.push_back(extra);
+      check_presence(lines, 15, "sr2_sf_claim");
+      foreach (env.rn[p]) env.rn[p].evict_all();
+      env.quiesce();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Claims beside rows that free their way at lookup
+    // -------------------------------------------------------------------------
+
+    int set_held_max;
+    bit set_watch_on;
+
+    // Most lines of one SF set held in private caches at once. The SF is
+    // inclusive, so more than its ways breaks the presence invariant.
+    task watch_set(lhn_laddr_t lines[$]);
+      set_held_max = 0;
+      while (set_watch_on) begin
+        int held;
+        held = 0;
+        foreach (lines[i]) begin
+          bit any;
+          any = 1'b0;
+          foreach (env.rn[p]) if (env.rn[p].state_of(lines[i]) != CS_I) any = 1'b1;
+          if (any) held++;
+        end
+        if (held > set_held_max) set_held_max = held;
+        env.wait_cycles(1);
+      end
+    endtask
+
+    // One row of the table is in flight on a line of a full, contended SF
+    // set, with its snoops held, when a seventeenth line is read and a later
+    // read of the row's line waits behind it. Every holder must still be
+    // recorded at the end.
+    task free_claim_case(int index, string row, string state, int kind);
+      lhn_laddr_t lines[$];
+      lhn_laddr_t others[$];
+      lhn_laddr_t row_line;
+      lhn_laddr_t extra;
+      lhn_rn_op   ops[$];
+      int         slice;
+      bit [10:0]  set;
+      int         prior_claims;
+      int         prior_row;
+      int         holder;
+      slice = index % NUM_SLICES;
+      set   = 11'h520 + 11'(index);
+      for (int i = 0; i < SF_WAYS; i++) lines.push_back(sf_set_line(slice, set, i));
+      extra  = sf_set_line(slice, set, SF_WAYS);
+      row_line = lines[SF_WAYS-1];
+      for (int i = 0; i < SF_WAYS - 1; i++) others.push_back(lines[i]);
+
+      // Fifteen lines each held by one port, and the row's line in its state
+      hold_lines(others, 8);
+      setup(row_line, state);
+      holder = 1;
+      cfg.snp_delay_max = 0;
+      hold_snoops(3 * ContendHold);
+
+      // The row, whose snoop is held while the other lines become contended,
+      // then the claim and a read queued behind the row
+      lines.push_back(extra);
+      set_watch_on = 1'b1;
+      fork
+        watch_set(lines);
+      join_none
+      prior_claims = int'(lhn_cover_count_pkg::sf_claims);
+      prior_row    = hits(row);
+      case (kind)
+        0: ops.push_back(env.rn[4].issue_write(row_line, 1'b0, rng.line(), 64'h0000_00FF_FF00_F00F));
+        1: ops.push_back(env.rn[4].issue_write(row_line, 1'b1, rng.line(), '1));
+        2: ops.push_back(env.rn[4].issue_atomic(row_line, 8, ATOMIC_ADD, ATOMIC_SIZE_64,
+                                                atomic_operand(row_line, 8, ATOMIC_ADD, ATOMIC_SIZE_64, 1'b1)));
+        default: maint(MAINT_CLEAN_INV, row_line, row_line, 1'b0);
+      endcase
+      wait_snoop(holder, row_line, row);
+      start_contention(others, 8);
+      env.wait_cycles(30);
+      ops.push_back(env.rn[6].issue(OP_RD_SHARED, extra));
+      ops.push_back(env.rn[7].issue(OP_RD_SHARED, row_line));
+      wait_bounded(ops, 8000, row);
+      set_watch_on = 1'b0;
+      env.wait_cycles(2);
+      check(set_held_max <= SF_WAYS, $sformatf("%0s: %0d lines of one SF set were held in private caches at once", row,
+                                               set_held_max));
+      stop_contention();
+      foreach (ops[k]) env.wait_op(ops[k]);
+      hold_snoops(0);
+      cfg.snp_delay_max = 4;
+      if (kind == 3) begin
+        bit [APB_DATA_WIDTH-1:0] status;
+        bit                      err;
+        for (int i = 0; i < 5000; i++) begin
+          env.apb_read(REG_MAINT_STATUS, status, err);
+          if (status[1]) break;
+          env.wait_cycles(10);
+        end
+        check(status[1], $sformatf("%0s: the maintenance walk did not finish", row));
+        env.ref_home.maint_touch(row_line, row_line, 1'b0);
+      end
+      env.wait_cycles(4);
+      check(hits(row) > prior_row, $sformatf("%0s: the row was not reached", row));
+      check(int'(lhn_cover_count_pkg::sf_claims) > prior_claims, $sformatf("%0s: no lookup claimed a way", row));
+
+      check_presence(lines, 0, row);
+      foreach (env.rn[p]) env.rn[p].evict_all();
+      env.quiesce();
+    endtask
+
+    task sf_free_claim_rows();
+      string rows[9]   = '{"W2", "W3", "W4", "W6", "A2", "A3", "A4", "I1", "I2"};
+      string states[9] = '{"S", "O", "UM", "S", "S", "O", "UM", "S", "O"};
+      int    kinds[9]  = '{0, 0, 0, 1, 2, 2, 2, 3, 3};
+      foreach (rows[k]) free_claim_case(k, rows[k], states[k], kinds[k]);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Full buffers and pools
+    // -------------------------------------------------------------------------
+
+    // Line i of SLC set 0x2A5 of slice 1
+    function lhn_laddr_t slc_set_line(int i);
+      return lhn_make_line(1, {2'b00, 2'(i), 10'h2A5}, 28'(i >> 2) + 28'h10);
+    endfunction
+
+    task wait_count(ref int unsigned count, input int unsigned prior, input int limit);
+      for (int i = 0; i < limit && count == prior; i++) env.wait_cycles(1);
+    endtask
+
+    // Full writes to one SLC set evict dirty victims or, with every way
+    // locked, go to memory. With AWREADY held low
+    // the write-back buffer fills, and with B held the write table fills.
+    task mem_write_full();
+      lhn_rn_op    ops[$];
+      int unsigned prior_wbb;
+      int unsigned prior_table;
+      prior_wbb   = lhn_cover_count_pkg::wbb_full_cycles;
+      prior_table = lhn_cover_count_pkg::write_table_full_cycles;
+      env.mem[1].hold_aw = 1'b1;
+      env.mem[1].hold_b  = 1'b1;
+      for (int i = 0; i < 8 * SLC_WAYS; i++) ops.push_back(env.rn[i % NUM_REQ_PORTS].issue_write(slc_set_line(i), 1'b1, rng.line(), '1));
+      wait_count(lhn_cover_count_pkg::wbb_full_cycles, prior_wbb, 4000);
+      env.wait_cycles(20);
+      env.mem[1].hold_aw = 1'b0;
+      wait_count(lhn_cover_count_pkg::write_table_full_cycles, prior_table, 4000);
+      env.wait_cycles(20);
+      $display("mem_write_full: %0d AW accepted and %0d writes with data wait for B, %0d cycles of a full write-back buffer, %0d of a full write table",
+               env.mem[1].writes_out, env.mem[1].writes.size(), lhn_cover_count_pkg::wbb_full_cycles - prior_wbb,
+               lhn_cover_count_pkg::write_table_full_cycles - prior_table);
+      env.mem[1].hold_b = 1'b0;
+      foreach (ops[k]) env.wait_op(ops[k]);
+      check(lhn_cover_count_pkg::wbb_full_cycles > prior_wbb, "the write-back buffer never filled");
+      check(lhn_cover_count_pkg::write_table_full_cycles > prior_table, "the write table never filled");
+      for (int i = 0; i < 8 * SLC_WAYS; i += 17) do_op(5, OP_RD_SHARED, slc_set_line(i));
+    endtask
+
+    // Reads of the seventeenth lines of eight full SF sets of one slice at
+    // once, with snoop answers held, need more back-invalidations than the
+    // pool holds
+    task binv_pool_full();
+      lhn_rn_op    ops[$];
+      int unsigned prior;
+      for (int set = 0; set < 8; set++) begin
+        for (int i = 0; i < SF_WAYS; i++) ops.push_back(env.rn[i].issue(OP_RD_SHARED, sf_set_line(3, 11'h640 + 11'(set), i)));
+        foreach (ops[k]) env.wait_op(ops[k]);
+        ops.delete();
+      end
+      prior = lhn_cover_count_pkg::binv_pool_full_cycles;
+      hold_snoops(200);
+      for (int set = 0; set < 8; set++) begin
+        ops.push_back(env.rn[set].issue(OP_RD_SHARED, sf_set_line(3, 11'h640 + 11'(set), SF_WAYS)));
+      end
+      foreach (ops[k]) env.wait_op(ops[k]);
+      hold_snoops(0);
+      check(lhn_cover_count_pkg::binv_pool_full_cycles > prior, "the back-invalidation pool never filled");
+      foreach (env.rn[p]) env.rn[p].evict_all();
+      env.quiesce();
+    endtask
+
+    // Ports 1 to 15 send their requests to slice s in cycle s, 15 - skew * s
+    // of them, and port 0 then sends one request to each slice. Slice s
+    // starts granting one cycle later than slice s - 1, so with skew 1 each
+    // slice reaches port 0 in the same cycle and its four queues are
+    // granted together. Skews 0 and 2 cover a slice that grants at another
+    // rate.
+    task request_all_slices();
+      lhn_rn_op ops[$];
+      int       index;
+      index = 0;
+      for (int round = 0; round < 6; round++) begin
+        int skew;
+        skew = round % 3;
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          for (int p = 1; p < NUM_REQ_PORTS; p++) begin
+            if (p <= NUM_REQ_PORTS - 1 - skew * s) begin
+              index++;
+              ops.push_back(env.rn[p].issue(OP_RD_SHARED, lhn_make_line(s, 14'(index), 28'h0A00 + 28'(round))));
+            end
+          end
+          env.wait_cycles(1);
+        end
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          index++;
+          ops.push_back(env.rn[0].issue(OP_RD_SHARED, lhn_make_line(s, 14'(index), 28'h0A00 + 28'(round))));
+          env.wait_cycles(1);
+        end
+        foreach (ops[k]) env.wait_op(ops[k]);
+        ops.delete();
+        foreach (env.rn[p]) env.rn[p].evict_all();
+        env.quiesce();
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Requester writes seen early by the I/O port
+    // -------------------------------------------------------------------------
+
+    // A partial write over an owner completes when its data is written, and
+    // its COMP is held back by RSP out ready, so that an I/O read of the line
+    // issued after WR_GO can return the written bytes before the COMP arrives
+    task ptl_write_early_io_read();
+      int          early;
+      int unsigned ready_pct;
+      int unsigned low_max;
+      early     = 0;
+      ready_pct = cfg.rsp_ready_pct;
+      low_max   = cfg.ready_low_max;
+      for (int round = 0; round < 8; round++) begin
+        lhn_laddr_t  line;
+        lhn_rn_op    o;
+        lhn_io_burst b;
+        line = fresh_line();
+        setup(line, "UM");
+        cfg.rsp_ready_pct = 5;
+        cfg.ready_low_max = 80;
+        o = env.rn[4].issue_write(line, 1'b0, rng.line(), 64'h00FF_0000_F0F0_00FF);
+        while (o.wr_go_cycle == 0) env.wait_cycles(1);
+        b = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, round);
+        env.io.submit(b);
+        env.wait_op(o);
+        env.wait_burst(b);
+        cfg.rsp_ready_pct = ready_pct;
+        cfg.ready_low_max = low_max;
+        if (b.done_cycle < o.done_cycle) early++;
+        do_op(7, OP_RD_SHARED, line);
+        release_line(line);
+      end
+      $display("ptl_write_early_io_read: %0d of 8 I/O reads ended before the write's COMP", early);
+      check(early > 0, "no I/O read ended before the write's COMP");
+    endtask
