@@ -49,9 +49,11 @@ Verification Plan) and in ``make test``.
      - Unfilled reservations count as waiting retries, so new requests are
        retried. Resends are linked in grant order.
      - tracker_retry (unit) and dr2_fair_background (top level, with the
-       tracker full of background traffic): pass in both simulators. The
-       retry rule now holds back a new request only where a waiting
-       retry or an unfilled reservation can be for its own line.
+       tracker full of background traffic): pass in both simulators.
+       dr2_fair_background fails unless the background traffic has been
+       retried before the one-line requests start. The retry rule now holds
+       back a new request only where a waiting retry or an unfilled
+       reservation can be for its own line.
    * - DR-3
      - The fabric's round-robin REQ arbiter reordered requests accepted one
        cycle apart at different ports, so requests to one line did not
@@ -83,7 +85,9 @@ Verification Plan) and in ``make test``.
      - A victim is chosen only if no live entry is on its line, and
        back-invalidation data goes to memory when the SLC set has no
        unlocked way.
-     - dr5_binv_full_sets (top level): passes in both simulators.
+     - dr5_binv_full_sets (top level): random traffic on 24 lines of one
+       SF set, which must reach a row of B1 to B3. Its footprint held only
+       6 distinct lines before, so no SF set filled. RESULT_DR5
    * - DR-6
      - Maintenance and back-invalidation shared four internal entries. A
        flush took all four, its entries waited behind reads that needed a
@@ -91,7 +95,9 @@ Verification Plan) and in ``make test``.
      - major
      - Separate pools of 4 back-invalidation, 2 maintenance and 50 general
        entries.
-     - dr6_flush_full_sf (top level): passes in both simulators.
+     - dr6_flush_full_sf (top level): a full flush under random traffic
+       on 24 lines of one SF set, which must count a back-invalidation and
+       a row of I1 to I3 while the walk runs. RESULT_DR6
    * - DR-7
      - The maintenance walk read all SF sets and then all SLC sets. A dirty
        line that moved from the SLC to a core between the two walks was
@@ -99,7 +105,9 @@ Verification Plan) and in ``make test``.
      - major
      - The walk reads SLC set t and SF sets t and t + 1,024 under one hold
        and includes lines held by live entries.
-     - dr7_clean_migratory (top level): passes in both simulators.
+     - dr7_clean_migratory (top level): a clean of the whole space under
+       migratory traffic, which must take an owner's data (row C2 or C3)
+       while the walk runs, then memory is checked. RESULT_DR7
    * - DR-8
      - A memory read error on the base data of a partial write left dirty,
        well-encoded wrong data in the SLC and an OKAY response.
@@ -116,7 +124,9 @@ Verification Plan) and in ``make test``.
      - major
      - A write of a line still in the write table waits for its B response.
      - mem_random (unit, out-of-order B on repeated writes): passes.
-       dr9_wb_reorder (top level): passes.
+       dr9_wb_reorder (top level): passes. It counts B responses returned
+       out of order on the slice, but not a write that waited for the B
+       response of an earlier write of its own line.
    * - DR-10
      - An atomic's operand had no storage of its own. It landed in the line
        buffer, and the memory fill either skipped those bytes or overwrote
@@ -126,7 +136,8 @@ Verification Plan) and in ``make test``.
        data never overwrites written bytes.
      - tracker_buffer (unit, both fill orders): passes.
        dr10_atomic_fill_order and atomic_over_silent_owner (top level):
-       pass in both simulators.
+       pass in both simulators. dr10_atomic_fill_order does not check
+       which of the operand and the fill arrived first in each case.
    * - DR-11
      - Field widths did not add up. The SF entry counted a separate valid
        bit (54 bits), the SLC tags were sized at 0.75 Mbit, and the masks
@@ -181,7 +192,9 @@ the following table, with the state of the RTL.
        back-invalidation of that way's line is linked directly behind the
        line's active entry.
      - tracker_claim and pipe_sf_victim (unit): pass. sr2_sf_claim (top
-       level): passes in both simulators.
+       level) reads a seventeenth line while all 16 lines of the set stay
+       contended, counts the claim and bounds the read at 660 cycles.
+       RESULT_SR2
    * - SR-3
      - A maintenance operation could report done while dirty lines it had
        cleaned still sat in the write-back buffer, so memory read by another
@@ -189,7 +202,8 @@ the following table, with the state of the RTL.
      - major
      - A slice reports done only after its walk and after every write then
        in its write-back buffer or write table has its B response.
-     - sr3_maint_drain (top level): passes in both simulators.
+     - sr3_maint_drain (top level): fails unless memory writes are
+       waiting for their held B responses when DONE is read. RESULT_SR3
    * - SR-4
      - A read whose memory read failed had no defined outcome. The
        requester could install poisoned data in a valid state while the SF

@@ -1332,6 +1332,14 @@ written, a READ_ONCE, an eviction answered COMP and a request answered ERROR
 when the answer has been sent, and an internal transaction when its last
 snoop answer and data write are done.
 
+A write from a requester port therefore completes before its COMP reaches
+the requester. Its data is sent only after WR_GO, so a READ_ONCE served
+after the write can return the written bytes from the cycle in which the
+write's last data beat is accepted, while the writer still waits for COMP.
+This holds in every row of the write table, including rows W3 and W4 over
+an owner, and matches an I/O write, whose lines can be read before its B
+response.
+
 The outcome wherever requests can meet on one address or one resource is
 given in the following table.
 

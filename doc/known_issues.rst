@@ -15,7 +15,8 @@ Present state
 
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
-top-level test but dt_read_once_reuse (issue 11) passes in both simulators,
+top-level test but dt_read_once_reuse (issue 11), sf_free_claim_rows (issue 10)
+and mem_write_full (issue 15) passes in both simulators,
 and the whole design passes ``make lint``, ``make elab``, ``make formal``
 and ``make mutants``. ``make coverage`` meets its line and branch targets,
 and the cover points that no test reaches yet are listed below. The other
@@ -55,16 +56,18 @@ each.
        and ``make pnr`` has not been run on any other unit since the RTL
        changes of the last timing fixes.
    * - 3
-     - Six cover points of the test plan are not reached by any test
-     - c_write_table_full, c_wbb_full and c_pool_binv_full are aimed at by
-       rand_slow_writes and dt_binv_pool but were not hit in their Verilator
-       runs, c_sf_claim needs a directed test, c_clean_not_held needs a
-       requester that breaks the ordering of CLEAN, and
-       c_request_all_slices was not reached. They are listed as known in
-       ``dv/coverage/exclusions.txt``, so that ``make coverage`` reports
-       them on every run without failing. Lines (99.8%) and branches
-       (99.9%) meet the target. The functions of the packages carry no
-       coverage points.
+     - Six cover points of the test plan are not shown reached in a
+       Verilator coverage run
+     - Directed tests now aim at five of them. sr2_sf_claim, mem_write_full
+       and binv_pool_full count c_sf_claim, c_wbb_full and c_pool_binv_full
+       through the cover modules and reach them in both simulators, and
+       request_all_slices aims at c_request_all_slices. The coverage run
+       of these tests did not finish on the shared machine, so their
+       exclusions stay in ``dv/coverage/exclusions.txt``. c_write_table_full
+       is not reached (issue 15). c_clean_not_held needs a requester that
+       drops a line silently, for which the specification defines no check.
+       Lines (99.8%) and branches (99.9%) met the target in the last full
+       run. The functions of the packages carry no coverage points.
    * - 4
      - ``.ci/run`` misses its 30-minute limit on 2 cores
      - A complete run pinned to 2 cores before the last build changes took
@@ -114,7 +117,10 @@ each.
      - Rows B1 to B3 free a back-invalidated way in the completion pass,
        after every answer, as the protocol models require. The other rows
        still free it at lookup, which is safe only while no lookup holds a
-       claim on those ways. Found by reasoning.
+       claim on those ways. sf_free_claim_rows is marked ``known``: in each
+       of these rows a seventeenth line read while the row is in flight and
+       the other 15 lines are contended takes no claim. Its presence checks
+       pass.
    * - 11
      - A READ_ONCE entry is freed before its data array beats leave, so a
        data error capture of those beats can name the request that reused
@@ -134,25 +140,20 @@ each.
        but not of data injections, whose words can be overwritten whole
        without a read. Random double-bit injections are not modelled.
    * - 13
-     - The reference model accepts an early partial write over an owner
-       only for I/O writes
-     - An I/O read may see a W4 write land before its B response. A
-       requester-port partial write seen the same way by an I/O read would
-       be flagged falsely. Not seen in any run.
-   * - 14
      - No port checks that a snoop answer's new state is a legal value
      - An illegal value reaches the default arm of the pipeline's decision
        on the holder's reported state. Found by coverage.
-   * - 15
-     - The footprint generator FP_SAME_SLC_SET of the testbench gives 8
-       distinct lines where 24 are asked for
-     - The slice fix-up of the line address overwrites the bits that it
-       varies. No test uses it. dr4_wb_victim_same_set computes its own
-       addresses.
-   * - 16
+   * - 14
      - Three register tests of the plan are not written (reg_inject,
        reg_capture_hold and reg_irq)
      - The error class tests inject through the same registers and read
        the captures, counters and interrupt, but the plan's sweeps over
        every array and slice mask, the ARM self-clear and every interrupt
        enable are not run.
+   * - 15
+     - The memory master issues at most 31 writes, one short of its
+       32-entry write table
+     - mem_write_full is marked ``known``. With B held back, 31 AW
+       handshakes were made while the write-back buffer stayed full for
+       3,982 cycles, so c_write_table_full is not reached. The
+       specification allows 32 writes outstanding.

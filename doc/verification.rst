@@ -257,8 +257,15 @@ The tests for the design review findings are given in the following table.
        and the fill arriving in both orders.
      - passes
    * - sr2_sf_claim
-     - Every unlocked way of an SF set has a live entry while a new lookup
-       needs a way. The lookup completes within the watchdog bound.
+     - A seventeenth line of a full SF set is read while each of the 16
+       lines keeps two RD_UNIQUE requests in flight from three ports in
+       turn, with every snoop answer held back 60 cycles. A way must be
+       claimed (c_sf_claim counted), and the read must complete within
+       660 cycles of its acceptance, six snoop holds and 300 cycles, while
+       every line is still contended. Six holds allow for the active
+       transaction of the claimed line and the back-invalidation behind
+       it, each of whose snoops can queue behind the snoops of two other
+       contended lines at one port.
      - passes
    * - sr3_maint_drain
      - FLUSH with the memory model holding B responses. Done waits for
@@ -298,6 +305,51 @@ their tests are given in the following table.
      - Two writebacks into one empty SLC set, the second arriving 0 to 8
        cycles after the first one's last data beat, then reads, and dirty
        fills of the set until both lines reach memory
+     - passes
+
+Claims and full resources
+-------------------------
+
+The tests that reach SF claims beside other transactions, full buffers and
+pools, and early visibility of requester writes are given in the following
+table. Each counts its case, through the cover modules or the models, and
+fails when the case did not occur.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Case
+     - Status
+   * - sf_free_claim_rows
+     - One sub-case for each of rows W2 to W4, W6, A2 to A4, I1 and I2. The
+       row runs on the sixteenth line of a full SF set whose other 15
+       lines are contended as in sr2_sf_claim, with snoop answers held 180
+       cycles. Once the row's snoop has reached the holder, a seventeenth
+       line is read and the row's line is read again behind the row. A
+       claim must be taken, and afterwards a RD_UNIQUE by a port outside
+       each line of the set must leave every other port in I.
+     - known issue
+   * - mem_write_full
+     - 64 full writes to one SLC set of one slice, whose dirty victims go
+       to memory. With AWREADY held low the write-back buffer fills, and
+       then with B held back the write table fills.
+     - known issue
+   * - binv_pool_full
+     - Seventeenth lines of eight full SF sets of one slice are read at
+       once, with snoop answers held back 200 cycles, so that the four
+       back-invalidation entries are all busy.
+     - passes
+   * - request_all_slices
+     - Ports 1 to 15 queue requests to the four slices with backlogs that
+       drain in one cycle, and port 0 queues one request behind them at
+       each slice, so that its four slice queues are granted together.
+     - passes
+   * - ptl_write_early_io_read
+     - WR_UNIQUE_PTL over an owner in M (row W4) with RSP out ready at 5%,
+       and an I/O read of the line issued at WR_GO. At least one read of
+       eight must end before the write's COMP.
      - passes
 
 Port protocol errors

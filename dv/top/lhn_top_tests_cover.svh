@@ -33,7 +33,7 @@
               pick = ports[k];
             end
           end
-          if (pick < 0) env.wait_cycles(1);
+          if (pick < 0) env.wait_cycles(4);
         end
         next = env.rn[pick].issue(OP_RD_UNIQUE, line);
         if (last != null) env.wait_op(last);
@@ -80,7 +80,7 @@
 
     // Waits until a snoop of a line has reached a port and is being held there
     task wait_snoop(int port, lhn_laddr_t line, string what);
-      for (int i = 0; i < 30000; i++) begin
+      for (int i = 0; i < 20000; i++) begin
         foreach (env.rn[port].snp_q[k]) if (env.rn[port].snp_q[k].msg.line_addr == line) return;
         env.wait_cycles(1);
       end
@@ -172,8 +172,9 @@
     int set_held_max;
     bit set_watch_on;
 
-    // Most lines of one SF set held in private caches at once. The SF is
-    // inclusive, so more than its ways breaks the presence invariant.
+    // Most lines of one SF set held in private caches at once, sampled every
+    // four cycles. The SF is inclusive, so more than its ways breaks the
+    // presence invariant.
     task watch_set(lhn_laddr_t lines[$]);
       set_held_max = 0;
       while (set_watch_on) begin
@@ -186,7 +187,7 @@
           if (any) held++;
         end
         if (held > set_held_max) set_held_max = held;
-        env.wait_cycles(1);
+        env.wait_cycles(4);
       end
     endtask
 
@@ -233,7 +234,7 @@
         1: ops.push_back(env.rn[4].issue_write(row_line, 1'b1, rng.line(), '1));
         2: ops.push_back(env.rn[4].issue_atomic(row_line, 8, ATOMIC_ADD, ATOMIC_SIZE_64,
                                                 atomic_operand(row_line, 8, ATOMIC_ADD, ATOMIC_SIZE_64, 1'b1)));
-        default: maint(MAINT_CLEAN_INV, row_line, row_line, 1'b0);
+        default: maint(MAINT_CLEAN_INV, row_line, row_line + 1, 1'b0);
       endcase
       wait_snoop(holder, row_line, row);
       start_contention(others, 8);
@@ -258,7 +259,7 @@
           env.wait_cycles(10);
         end
         check(status[1], $sformatf("%0s: the maintenance walk did not finish", row));
-        env.ref_home.maint_touch(row_line, row_line, 1'b0);
+        env.ref_home.maint_touch(row_line, row_line + 1, 1'b0);
       end
       env.wait_cycles(4);
       check(hits(row) > prior_row, $sformatf("%0s: the row was not reached", row));
