@@ -87,7 +87,7 @@ Verification Plan) and in ``make test``.
        unlocked way.
      - dr5_binv_full_sets (top level): random traffic on 24 lines of one
        SF set, which must reach a row of B1 to B3. Its footprint held only
-       6 distinct lines before, so no SF set filled. RESULT_DR5
+       6 distinct lines before, so no SF set filled. Passes in both simulators.
    * - DR-6
      - Maintenance and back-invalidation shared four internal entries. A
        flush took all four, its entries waited behind reads that needed a
@@ -97,7 +97,7 @@ Verification Plan) and in ``make test``.
        entries.
      - dr6_flush_full_sf (top level): a full flush under random traffic
        on 24 lines of one SF set, which must count a back-invalidation and
-       a row of I1 to I3 while the walk runs. RESULT_DR6
+       a row of I1 to I3 while the walk runs. Passes in both simulators.
    * - DR-7
      - The maintenance walk read all SF sets and then all SLC sets. A dirty
        line that moved from the SLC to a core between the two walks was
@@ -107,7 +107,7 @@ Verification Plan) and in ``make test``.
        and includes lines held by live entries.
      - dr7_clean_migratory (top level): a clean of the whole space under
        migratory traffic, which must take an owner's data (row C2 or C3)
-       while the walk runs, then memory is checked. RESULT_DR7
+       while the walk runs, then memory is checked. Passes in both simulators.
    * - DR-8
      - A memory read error on the base data of a partial write left dirty,
        well-encoded wrong data in the SLC and an OKAY response.
@@ -194,7 +194,7 @@ the following table, with the state of the RTL.
      - tracker_claim and pipe_sf_victim (unit): pass. sr2_sf_claim (top
        level) reads a seventeenth line while all 16 lines of the set stay
        contended, counts the claim and bounds the read at 660 cycles.
-       RESULT_SR2
+       Passes in both simulators.
    * - SR-3
      - A maintenance operation could report done while dirty lines it had
        cleaned still sat in the write-back buffer, so memory read by another
@@ -203,7 +203,7 @@ the following table, with the state of the RTL.
      - A slice reports done only after its walk and after every write then
        in its write-back buffer or write table has its B response.
      - sr3_maint_drain (top level): fails unless memory writes are
-       waiting for their held B responses when DONE is read. RESULT_SR3
+       waiting for their held B responses when DONE is read. Passes in both simulators.
    * - SR-4
      - A read whose memory read failed had no defined outcome. The
        requester could install poisoned data in a valid state while the SF

@@ -231,19 +231,24 @@ The tests for the design review findings are given in the following table.
      - passes
    * - dr2_fair_background
      - Fairness on one line with the tracker full of background traffic
-       and random RSP out ready.
+       and random RSP out ready. The background traffic must have been
+       retried before the one-line requests start.
      - passes
    * - dr4_wb_victim_same_set
      - A writeback to an SLC line while a fill in the same set evicts it.
      - passes
    * - dr5_binv_full_sets
-     - Full SF sets, 16 lookups on one SLC set, dirty victims.
+     - Full SF sets, 16 lookups on one SLC set, dirty victims. Random
+       traffic on 24 lines of one SF set must reach a row of B1 to B3.
      - passes
    * - dr6_flush_full_sf
-     - Full flush under random traffic with full SF sets.
+     - Full flush under random traffic with full SF sets. A
+       back-invalidation and a row of I1 to I3 must occur while the walk
+       runs.
      - passes
    * - dr7_clean_migratory
-     - Range clean under migratory traffic, memory checked after done.
+     - Range clean under migratory traffic, memory checked after done. The
+       clean must take an owner's data (row C2 or C3).
      - passes
    * - dr8_mem_err_write
      - Memory read errors under partial writes, atomics and reads.
@@ -268,8 +273,8 @@ The tests for the design review findings are given in the following table.
        contended lines at one port.
      - passes
    * - sr3_maint_drain
-     - FLUSH with the memory model holding B responses. Done waits for
-       them.
+     - FLUSH with the memory model holding B responses. Memory writes must
+       be waiting when DONE is read, and done waits for them.
      - passes
    * - sr4_mem_err_read
      - RD_SHARED, RD_UNIQUE from I and from S, and READ_ONCE with memory
