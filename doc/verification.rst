@@ -333,12 +333,13 @@ fails when the case did not occur.
        lines are contended as in sr2_sf_claim, with snoop answers held 180
        cycles. Once the row's snoop has reached the holder, a seventeenth
        line is read and the row's line is read again behind the row. A
-       claim must be taken, and afterwards a RD_UNIQUE by a port outside
+       claim must be taken, no more than 16 lines of the set may be held in
+       private caches at once, and afterwards a RD_UNIQUE by a port outside
        each line of the set must leave every other port in I.
      - known issue
    * - mem_write_full
-     - 64 full writes to one SLC set of one slice, whose dirty victims go
-       to memory. With AWREADY held low the write-back buffer fills, and
+     - 128 full writes to one SLC set of one slice, whose dirty victims,
+       and the writes that find every way locked, go to memory. With AWREADY held low the write-back buffer fills, and
        then with B held back the write table fills.
      - known issue
    * - binv_pool_full
