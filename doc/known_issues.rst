@@ -15,12 +15,13 @@ Present state
 
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
-top-level test passes in both simulators, and the whole design passes
-``make lint``, ``make elab``, ``make formal`` and ``make mutants``.
-``make coverage`` meets its line and branch targets, and the cover points
-that no test reaches yet are listed below. The other items are weaknesses
-found by reasoning or by the checks, unmet targets, and steps of the
-release flow that have not been run.
+top-level test but sf_free_claim_rows (issue 10)
+and mem_write_full (issue 15) passes in both simulators,
+and the whole design passes ``make lint``, ``make elab``, ``make formal``
+and ``make mutants``. ``make coverage`` meets its line and branch targets,
+and the cover points that no test reaches yet are listed below. The other
+items are weaknesses found by reasoning or by the checks, unmet targets, and
+steps of the release flow that have not been run.
 
 ==========
 Known list
@@ -58,16 +59,18 @@ each.
        and ``make pnr`` has not been run on any other unit since the RTL
        changes of the last timing fixes.
    * - 3
-     - Six cover points of the test plan are not reached by any test
-     - c_write_table_full, c_wbb_full and c_pool_binv_full are aimed at by
-       rand_slow_writes and dt_binv_pool but were not hit in their Verilator
-       runs, c_sf_claim needs a directed test, c_clean_not_held needs a
-       requester that breaks the ordering of CLEAN, and
-       c_request_all_slices was not reached. They are listed as known in
-       ``dv/coverage/exclusions.txt``, so that ``make coverage`` reports
-       them on every run without failing. Lines (99.8%) and branches
-       (99.9%) meet the target. The functions of the packages carry no
-       coverage points.
+     - Six cover points of the test plan are not shown reached in a
+       Verilator coverage run
+     - Directed tests now aim at five of them. sr2_sf_claim, mem_write_full
+       and binv_pool_full count c_sf_claim, c_wbb_full and c_pool_binv_full
+       through the cover modules and reach them in both simulators, and
+       request_all_slices aims at c_request_all_slices. The coverage run
+       of these tests did not finish on the shared machine, so their
+       exclusions stay in ``dv/coverage/exclusions.txt``. c_write_table_full
+       is not reached (issue 15). c_clean_not_held needs a requester that
+       drops a line silently, for which the specification defines no check.
+       Lines (99.8%) and branches (99.9%) met the target in the last full
+       run. The functions of the packages carry no coverage points.
    * - 4
      - ``.ci/run`` misses its 30-minute limit on 2 cores
      - A complete run pinned to 2 cores before the last build changes took
@@ -111,6 +114,16 @@ each.
      - An owner that breaks the protocol and answers without data is not
        detected, and the bytes not written are stored undefined rather than
        poisoned. Found by reasoning.
+   * - 10
+     - Rows W2 to W4, W6, A2 to A4, I1 and I2 write their SF way invalid at
+       lookup
+     - Rows B1 to B3 free a back-invalidated way in the completion pass,
+       after every answer, as the protocol models require. The other rows
+       still free it at lookup, which is safe only while no lookup holds a
+       claim on those ways. sf_free_claim_rows is marked ``known``: in each
+       of these rows a seventeenth line read while the row is in flight and
+       the other 15 lines are contended takes no claim. Its presence checks
+       pass.
    * - 11
      - The testbench checks some RAS fields for consistency only
      - The specification does not say which bits an injection inverts or
@@ -119,22 +132,10 @@ each.
        each other. rand_errors bounds the counts of SF and tag injections
        but not of data injections, whose words can be overwritten whole
        without a read. Random double-bit injections are not modelled.
-   * - 12
-     - The reference model accepts an early partial write over an owner
-       only for I/O writes
-     - An I/O read may see a W4 write land before its B response. A
-       requester-port partial write seen the same way by an I/O read would
-       be flagged falsely. Not seen in any run.
    * - 13
      - No port checks that a snoop answer's new state is a legal value
      - An illegal value reaches the default arm of the pipeline's decision
        on the holder's reported state. Found by coverage.
-   * - 14
-     - The footprint generator FP_SAME_SLC_SET of the testbench gives 8
-       distinct lines where 24 are asked for
-     - The slice fix-up of the line address overwrites the bits that it
-       varies. No test uses it. dr4_wb_victim_same_set computes its own
-       addresses.
    * - 15
      - Three register tests of the plan are not written (reg_inject,
        reg_capture_hold and reg_irq)
@@ -157,3 +158,10 @@ each.
        the listed seed from 3.95 to 3.38 and left seed 7 unchanged, which
        points to the phase of the traffic against the pipeline's
        free-running victim LFSR. That cause was not confirmed.
+   * - 15
+     - The memory master issues at most 31 writes, one short of its
+       32-entry write table
+     - mem_write_full is marked ``known``. With B held back, 31 AW
+       handshakes were made while the write-back buffer stayed full for
+       3,982 cycles, so c_write_table_full is not reached. The
+       specification allows 32 writes outstanding.
