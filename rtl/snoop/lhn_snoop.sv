@@ -5,7 +5,9 @@
 
 module lhn_snoop
   import lhn_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = NUM_ENTRIES
+) (
     input logic                      clk,
     input logic                      rst_n,
     input logic [SLICE_ID_WIDTH-1:0] strap_slice_id,
@@ -87,7 +89,7 @@ module lhn_snoop
 
   lhn_fifo #(
       .WIDTH  (ENTRY_WIDTH),
-      .DEPTH  (NUM_ENTRIES),
+      .DEPTH  (ENTRIES),
       .OUT_REG(1'b1)
   ) u_order_fifo (
       .clk      (clk),
@@ -113,7 +115,7 @@ module lhn_snoop
   // The slot is read at least one cycle after its write, because the order FIFO has no bypass
   lhn_ram_1r1w #(
       .WIDTH(SlotWidth),
-      .DEPTH(NUM_ENTRIES)
+      .DEPTH(ENTRIES)
   ) u_slot_ram (
       .clk          (clk),
       .write_enable (pipe_snp_req_valid),
@@ -218,7 +220,7 @@ module lhn_snoop
   lhn_cstate_e                      rsp_state;
   logic                             rsp_data;
   logic                             rsp_fwd;
-  logic        [   NUM_ENTRIES-1:0] rsp_hit;
+  logic        [   ENTRIES-1:0] rsp_hit;
   logic                             rsp_stray;
   logic                             dat_valid;
   logic        [   ENTRY_WIDTH-1:0] dat_entry;
@@ -245,25 +247,25 @@ module lhn_snoop
   // Aggregation per entry
   // ---------------------------------------------------------------------------
 
-  logic                                 active_q         [NUM_ENTRIES];
-  logic                                 issued_q         [NUM_ENTRIES];
-  lhn_snp_opcode_e                      opcode_q         [NUM_ENTRIES];
-  logic            [ NUM_REQ_PORTS-1:0] primary_q        [NUM_ENTRIES];
-  logic            [ NUM_REQ_PORTS-1:0] pending_q        [NUM_ENTRIES];
-  logic            [ NUM_REQ_PORTS-1:0] holders_q        [NUM_ENTRIES];
-  logic                                 any_data_q       [NUM_ENTRIES];
-  logic                                 forwarded_q      [NUM_ENTRIES];
-  logic                                 dirty_q          [NUM_ENTRIES];
-  logic                                 protocol_err_q   [NUM_ENTRIES];
-  lhn_cstate_e                          owner_state_q    [NUM_ENTRIES];
-  logic            [BeatCountWidth-1:0] beats_due_q      [NUM_ENTRIES];
-  logic            [BeatCountWidth-1:0] beats_seen_q     [NUM_ENTRIES];
-  logic            [   NUM_ENTRIES-1:0] complete;
-  logic            [   NUM_ENTRIES-1:0] done_grant;
+  logic                                 active_q         [ENTRIES];
+  logic                                 issued_q         [ENTRIES];
+  lhn_snp_opcode_e                      opcode_q         [ENTRIES];
+  logic            [ NUM_REQ_PORTS-1:0] primary_q        [ENTRIES];
+  logic            [ NUM_REQ_PORTS-1:0] pending_q        [ENTRIES];
+  logic            [ NUM_REQ_PORTS-1:0] holders_q        [ENTRIES];
+  logic                                 any_data_q       [ENTRIES];
+  logic                                 forwarded_q      [ENTRIES];
+  logic                                 dirty_q          [ENTRIES];
+  logic                                 protocol_err_q   [ENTRIES];
+  lhn_cstate_e                          owner_state_q    [ENTRIES];
+  logic            [BeatCountWidth-1:0] beats_due_q      [ENTRIES];
+  logic            [BeatCountWidth-1:0] beats_seen_q     [ENTRIES];
+  logic            [   ENTRIES-1:0] complete;
+  logic            [   ENTRIES-1:0] done_grant;
   logic                                 done_grant_valid;
   logic            [   ENTRY_WIDTH-1:0] done_grant_index;
 
-  for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_entry
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
     logic accept;
     logic issue_done;
     logic respond;
@@ -383,7 +385,7 @@ module lhn_snoop
   // ---------------------------------------------------------------------------
 
   lhn_rr_arb #(
-      .N(NUM_ENTRIES)
+      .N(ENTRIES)
   ) u_done_arb (
       .clk        (clk),
       .rst_n      (rst_n),
