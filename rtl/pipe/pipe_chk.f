@@ -1,1 +1,2 @@
 rtl/pipe/lhn_pipe_chk.sv
+rtl/pipe/lhn_pipe_decide_chk.sv
