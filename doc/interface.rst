@@ -730,6 +730,17 @@ entry and is never retried, so no request is retried more than once. A
 freed general entry goes to the EVICT class when no general request is
 waiting.
 
+A class can be granted in a cycle in which the RETRY of its oldest retried
+request has been sent, an entry of its pool is free (for EVICT, an eviction
+entry, or a general entry while no general request waits), the CRD_GRANT
+can be sent and the class's reservation queue has room. A class is held
+back in at most two such cycles between its grants, one to load the head of
+its retry FIFO from RAM and one for a grant to the other class, and its
+grants follow first-retry order. A retried request with k retried requests
+of the same slice and class ahead of it therefore receives its CRD_GRANT
+within 2(k + 1) cycles in which its class can be granted but is not, and k
+is at most 1,087 (17 x 64 - 1).
+
 ======
 Snoops
 ======

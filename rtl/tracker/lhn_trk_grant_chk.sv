@@ -10,7 +10,8 @@ module lhn_trk_grant_chk
     parameter  int unsigned RETRY_DEPTH     = RETRY_FIFO_DEPTH,
     parameter  int unsigned LINK_DEPTH      = NUM_ENTRIES,
     localparam int unsigned RetryCountWidth = $clog2(RETRY_DEPTH + 1),
-    localparam int unsigned LinkCountWidth  = $clog2(LINK_DEPTH + 1)
+    localparam int unsigned LinkCountWidth  = $clog2(LINK_DEPTH + 1),
+    localparam int unsigned BudgetWidth     = $clog2(2 * RETRY_DEPTH + 1)
 ) (
     input logic                                                 clk,
     input logic                                                 rst_n,
@@ -60,6 +61,10 @@ module lhn_trk_grant_chk
   logic [NUM_CLASSES-1:0] progress_ok;
   logic reserve_ok;
   logic link_pop_ok;
+  logic [RETRY_DEPTH-1:0] retry_live_q[NUM_CLASSES];
+  logic [BudgetWidth-1:0] retry_budget_q[NUM_CLASSES][RETRY_DEPTH];
+  logic [NUM_CLASSES-1:0] held_back;
+  logic [NUM_CLASSES-1:0] bound_ok;
 
   // ---------------------------------------------------------------------------
   // Reference queues
@@ -175,6 +180,51 @@ module lhn_trk_grant_chk
   end
 
   // ---------------------------------------------------------------------------
+  // Wait bound per retried request
+  // ---------------------------------------------------------------------------
+
+  // A request with k retried requests of its class ahead is granted within
+  // 2(k + 1) cycles in which its class could be granted but was not
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      held_back[class_index] = could_grant[class_index] && !granted[class_index];
+      bound_ok[class_index]  = 1'b1;
+      for (int slot = 0; slot < RETRY_DEPTH; slot++) begin
+        if (held_back[class_index] && retry_live_q[class_index][slot] &&
+            (retry_budget_q[class_index][slot] == '0)) begin
+          bound_ok[class_index] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        retry_live_q[class_index] <= '0;
+        for (int slot = 0; slot < RETRY_DEPTH; slot++) begin
+          retry_budget_q[class_index][slot] <= '0;
+        end
+      end
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        for (int slot = 0; slot < RETRY_DEPTH; slot++) begin
+          if (pushed[class_index] && (retry_tail_q[class_index] == slot)) begin
+            retry_live_q[class_index][slot]   <= 1'b1;
+            retry_budget_q[class_index][slot] <= BudgetWidth'(2 * (32'(retry_count_q[class_index]) -
+                                                 32'(granted[class_index]) + 1));
+          end else if (granted[class_index] && (retry_head_q[class_index] == slot)) begin
+            retry_live_q[class_index][slot] <= 1'b0;
+          end else if (held_back[class_index] && retry_live_q[class_index][slot] &&
+                       (retry_budget_q[class_index][slot] != '0)) begin
+            retry_budget_q[class_index][slot] <= retry_budget_q[class_index][slot] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
 
@@ -235,6 +285,10 @@ module lhn_trk_grant_chk
       assert (&progress_ok)
       else $error("lhn_trk_grant held back a class that could be granted, classes %b", progress_ok);
 
+      a_retry_wait_bound :
+      assert (&bound_ok)
+      else $error("lhn_trk_grant held a retried request past its wait bound, classes %b", bound_ok);
+
       // The retried-line counter moves each bucket by one at most per cycle
       a_link_pop_single :
       assert (link_pop_ok)
@@ -268,6 +322,10 @@ module lhn_trk_grant_chk
   a_grant_progress_sva :
   assert property (&progress_ok)
   else $error("lhn_trk_grant held back a class that could be granted, classes %b", progress_ok);
+
+  a_retry_wait_bound_sva :
+  assert property (&bound_ok)
+  else $error("lhn_trk_grant held a retried request past its wait bound, classes %b", bound_ok);
 
   a_link_pop_single_sva :
   assert property ($onehot0(link_pop) && ((link_pop & ~link_head_valid) == '0))
