@@ -8,7 +8,8 @@ module lhn_trk_grant
   import lhn_trk_pkg::*;
 #(
     parameter int unsigned RETRY_DEPTH = RETRY_FIFO_DEPTH,
-    parameter int unsigned LINK_DEPTH  = NUM_ENTRIES
+    parameter int unsigned LINK_DEPTH  = NUM_ENTRIES,
+    parameter int unsigned BUCKETS     = 256
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,8 +44,7 @@ module lhn_trk_grant
 );
 
   localparam int unsigned LinkCountWidth = $clog2(LINK_DEPTH + 1);
-  localparam int unsigned Buckets = 256;
-  localparam int unsigned BucketWidth = $clog2(Buckets);
+  localparam int unsigned BucketWidth = $clog2(BUCKETS);
   localparam int unsigned BucketCountWidth = 3;
   localparam int unsigned PendingWidth = $clog2(NUM_CLASSES * RETRY_DEPTH + 1);
   localparam logic [BucketCountWidth-1:0] BucketFull = '1;
@@ -74,12 +74,12 @@ module lhn_trk_grant
   logic              [ NUM_ENTRIES-1:0]                       chosen_entry;
   logic                                                       granting;
 
-  logic              [     Buckets-1:0][BucketCountWidth-1:0] bucket_count_q;
+  logic              [     BUCKETS-1:0][BucketCountWidth-1:0] bucket_count_q;
   logic              [PendingWidth-1:0]                       pending_q;
   logic                                                       pending_add;
   logic                                                       pending_remove;
-  logic              [     Buckets-1:0]                       bucket_add;
-  logic              [     Buckets-1:0]                       bucket_remove;
+  logic              [     BUCKETS-1:0]                       bucket_add;
+  logic              [     BUCKETS-1:0]                       bucket_remove;
   logic              [ NUM_CLASSES-1:0]                       link_from_park;
   logic              [ NUM_CLASSES-1:0][ LINE_ADDR_WIDTH-1:0] linked_line;
   logic                                                       line_pending;
@@ -195,7 +195,7 @@ module lhn_trk_grant
     end else if ((pending_q == PendingWidth'(1)) && pending_remove && !pending_add) begin
       bucket_count_q <= '0;
     end else begin
-      for (int bucket = 0; bucket < Buckets; bucket++) begin
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
         if (bucket_count_q[bucket] == BucketFull) begin
           bucket_count_q[bucket] <= BucketFull;
         end else if (bucket_add[bucket] && !bucket_remove[bucket]) begin
