@@ -102,13 +102,17 @@ pnr:
 
 FORMAL_JOBS ?= $(sort $(wildcard dv/formal/*.sby))
 
+# Jobs run at once, each on one core
+FORMAL_PARALLEL ?= 2
+
 # A job passes only on PASS, so a failed, undecided or crashed proof fails
 formal:
 	@status=0; mkdir -p $(BUILD)/formal; \
 	if [[ -z "$(strip $(FORMAL_JOBS))" ]]; then echo "formal: no jobs in dv/formal"; exit 1; fi; \
+	printf '%s\n' $(FORMAL_JOBS) | xargs -P $(FORMAL_PARALLEL) -I {} \
+	  bash -c 'name=$$(basename $$1 .sby); sby -f -d $(BUILD)/formal/$$name $$1 >$(BUILD)/formal/$$name.log 2>&1' _ {}; \
 	for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
-	  sby -f -d $(BUILD)/formal/$$name $$job >$(BUILD)/formal/$$name.log 2>&1; \
 	  verdict=$$(cat $(BUILD)/formal/$$name/status 2>/dev/null | awk '{ print $$1 }'); \
 	  printf '%-8s %-20s %s\n' "$${verdict:-ERROR}" $$name $(BUILD)/formal/$$name.log; \
 	  [[ $$verdict == PASS ]] || status=1; \
