@@ -12,6 +12,8 @@ abc pdr
 [script]
 read_slang -D FORMAL --top lhn_trk_grant_formal lhn_pkg.sv lhn_trk_pkg.sv lhn_ram_1r1w.sv lhn_fifo.sv lhn_fifo_chk.sv lhn_trk_retry_fifo.sv lhn_trk_grant.sv lhn_trk_grant_chk.sv lhn_trk_grant_formal.sv
 prep -top lhn_trk_grant_formal
+# The retried-line checks are proved by lhn_trk_bucket, whose harness links each line in order
+chformal -remove c:*a_line_pending c:*a_bucket_count
 
 [files]
 rtl/pkg/lhn_pkg.sv

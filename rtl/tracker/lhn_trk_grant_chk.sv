@@ -9,9 +9,14 @@ module lhn_trk_grant_chk
 #(
     parameter  int unsigned RETRY_DEPTH     = RETRY_FIFO_DEPTH,
     parameter  int unsigned LINK_DEPTH      = NUM_ENTRIES,
+    parameter  int unsigned BUCKETS         = 256,
     localparam int unsigned RetryCountWidth = $clog2(RETRY_DEPTH + 1),
     localparam int unsigned LinkCountWidth  = $clog2(LINK_DEPTH + 1),
-    localparam int unsigned BudgetWidth     = $clog2(2 * RETRY_DEPTH + 1)
+    localparam int unsigned BudgetWidth     = $clog2(2 * RETRY_DEPTH + 1),
+    localparam int unsigned BucketWidth     = $clog2(BUCKETS),
+    localparam int unsigned BucketCountWidth = 3,
+    localparam int unsigned PendingWidth    = $clog2(NUM_CLASSES * RETRY_DEPTH + 1),
+    localparam int unsigned LiveWidth       = $clog2(NUM_CLASSES * (RETRY_DEPTH + LINK_DEPTH) + 1)
 ) (
     input logic                                                 clk,
     input logic                                                 rst_n,
@@ -19,6 +24,10 @@ module lhn_trk_grant_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input lhn_trk_view_t     [NUM_ENTRIES-1:0]                  entry_view,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic              [LINE_ADDR_WIDTH-1:0]              request_line,
+    input logic                                                 line_pending,
+    input logic              [BUCKETS-1:0][BucketCountWidth-1:0] bucket_count,
+    input logic              [PendingWidth-1:0]                  pending_count,
     input logic                                                 retry_push_valid,
     input lhn_retry_class_e                                     retry_push_class,
     input lhn_trk_retry_id_t                                    retry_push_id,
@@ -65,6 +74,13 @@ module lhn_trk_grant_chk
   logic [BudgetWidth-1:0] retry_budget_q[NUM_CLASSES][RETRY_DEPTH];
   logic [NUM_CLASSES-1:0] held_back;
   logic [NUM_CLASSES-1:0] bound_ok;
+  logic [LINE_ADDR_WIDTH-1:0] retry_line_q[NUM_CLASSES][RETRY_DEPTH];
+  logic [LINE_ADDR_WIDTH-1:0] link_line_q[NUM_CLASSES][LINK_DEPTH];
+  logic [LINK_DEPTH-1:0] link_live_q[NUM_CLASSES];
+  logic line_waits;
+  logic [BUCKETS-1:0][LiveWidth-1:0] live_in_bucket;
+  logic [LiveWidth-1:0] live_total;
+  logic buckets_ok;
 
   // ---------------------------------------------------------------------------
   // Reference queues
@@ -225,6 +241,122 @@ module lhn_trk_grant_chk
   end
 
   // ---------------------------------------------------------------------------
+  // Lines of retried requests until they link
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        link_live_q[class_index] <= '0;
+      end
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        for (int slot = 0; slot < LINK_DEPTH; slot++) begin
+          if (granted[class_index] && (link_tail_q[class_index] == slot)) begin
+            link_live_q[class_index][slot] <= 1'b1;
+          end else if (link_pop[class_index] && (link_head_q[class_index] == slot)) begin
+            link_live_q[class_index][slot] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if (pushed[class_index]) begin
+        retry_line_q[class_index][retry_tail_q[class_index]] <= request_line;
+      end
+      if (granted[class_index]) begin
+        link_line_q[class_index][link_tail_q[class_index]] <=
+            retry_line_q[class_index][retry_head_q[class_index]];
+      end
+    end
+  end
+
+  // A newcomer must see its line pending while a retried request of that line has not linked
+  always_comb begin
+    line_waits = 1'b0;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      for (int slot = 0; slot < RETRY_DEPTH; slot++) begin
+        if (retry_live_q[class_index][slot] && (retry_line_q[class_index][slot] == request_line)) begin
+          line_waits = 1'b1;
+        end
+      end
+      for (int slot = 0; slot < LINK_DEPTH; slot++) begin
+        if (link_live_q[class_index][slot] && (link_line_q[class_index][slot] == request_line)) begin
+          line_waits = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Each bucket counts the unlinked retried requests of its lines until it is full
+  function automatic logic [BucketWidth-1:0] bucket_of(input logic [LINE_ADDR_WIDTH-1:0] line);
+    logic [BucketWidth-1:0] bucket;
+    bucket = '0;
+    for (int bit_index = 0; bit_index < LINE_ADDR_WIDTH; bit_index++) begin
+      bucket[bit_index%BucketWidth] ^= line[bit_index];
+    end
+    return bucket;
+  endfunction
+
+`ifdef FORMAL
+  // Counted from the reference queues, which a proof relates to the buckets
+  always_comb begin
+    live_in_bucket = '0;
+    live_total     = '0;
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      for (int slot = 0; slot < RETRY_DEPTH; slot++) begin
+        if (retry_live_q[class_index][slot]) begin
+          live_in_bucket[bucket_of(retry_line_q[class_index][slot])] += 1'b1;
+          live_total += 1'b1;
+        end
+      end
+      for (int slot = 0; slot < LINK_DEPTH; slot++) begin
+        if (link_live_q[class_index][slot]) begin
+          live_in_bucket[bucket_of(link_line_q[class_index][slot])] += 1'b1;
+          live_total += 1'b1;
+        end
+      end
+    end
+  end
+`else
+  // Counted as requests retry and link, since a scan of the full FIFOs per cycle is too slow
+  logic [BUCKETS-1:0][LiveWidth-1:0] live_in_bucket_q;
+  logic [LiveWidth-1:0] live_total_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_in_bucket_q <= '0;
+      live_total_q     <= '0;
+    end else begin
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        live_in_bucket_q[bucket] <= live_in_bucket_q[bucket]
+            + LiveWidth'(retry_push_valid && (bucket_of(request_line) == BucketWidth'(bucket)))
+            - LiveWidth'(link_pop[0] && (bucket_of(link_line_q[0][link_head_q[0]]) == BucketWidth'(bucket)))
+            - LiveWidth'(link_pop[1] && (bucket_of(link_line_q[1][link_head_q[1]]) == BucketWidth'(bucket)));
+      end
+      live_total_q <= live_total_q + LiveWidth'(retry_push_valid) - LiveWidth'(link_pop[0])
+                      - LiveWidth'(link_pop[1]);
+    end
+  end
+
+  assign live_in_bucket = live_in_bucket_q;
+  assign live_total     = live_total_q;
+`endif
+
+  always_comb begin
+    buckets_ok = 1'b1;
+    for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+      if ((bucket_count[bucket] != '1) &&
+          (32'(bucket_count[bucket]) != 32'(live_in_bucket[bucket]))) begin
+        buckets_ok = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
 
@@ -289,6 +421,15 @@ module lhn_trk_grant_chk
       assert (&bound_ok)
       else $error("lhn_trk_grant held a retried request past its wait bound, classes %b", bound_ok);
 
+      a_line_pending :
+      assert (!line_waits || line_pending)
+      else $error("lhn_trk_grant line %h of a retried request not yet linked reads as free",
+                  request_line);
+
+      a_bucket_count :
+      assert (buckets_ok && (32'(pending_count) == 32'(live_total)))
+      else $error("lhn_trk_grant retried-line counts differ from the requests not yet linked");
+
       // The retried-line counter moves each bucket by one at most per cycle
       a_link_pop_single :
       assert (link_pop_ok)
@@ -327,6 +468,15 @@ module lhn_trk_grant_chk
   assert property (&bound_ok)
   else $error("lhn_trk_grant held a retried request past its wait bound, classes %b", bound_ok);
 
+  a_line_pending_sva :
+  assert property (line_waits |-> line_pending)
+  else $error("lhn_trk_grant line %h of a retried request not yet linked reads as free",
+              request_line);
+
+  a_bucket_count_sva :
+  assert property (buckets_ok && (32'(pending_count) == 32'(live_total)))
+  else $error("lhn_trk_grant retried-line counts differ from the requests not yet linked");
+
   a_link_pop_single_sva :
   assert property ($onehot0(link_pop) && ((link_pop & ~link_head_valid) == '0))
   else $error("lhn_trk_grant link pops %b with heads %b", link_pop, link_head_valid);
@@ -340,11 +490,16 @@ endmodule
 
 bind lhn_trk_grant lhn_trk_grant_chk #(
     .RETRY_DEPTH(RETRY_DEPTH),
-    .LINK_DEPTH (LINK_DEPTH)
+    .LINK_DEPTH (LINK_DEPTH),
+    .BUCKETS    (BUCKETS)
 ) u_lhn_trk_grant_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .entry_view      (entry_view),
+    .request_line    (request_line),
+    .line_pending    (line_pending),
+    .bucket_count    (bucket_count_q),
+    .pending_count   (pending_q),
     .retry_push_valid(retry_push_valid),
     .retry_push_class(retry_push_class),
     .retry_push_id   (retry_push_id),
