@@ -77,12 +77,21 @@ each.
        stands.
    * - 5
      - The formal jobs leave out the REQ switch, the snoop multicast, the
-       retried-line buckets and the snoop engine's answer collection
+       retried-line buckets, the tracker's line chains and entry lifetimes,
+       and the I/O write unit's same-ID order
      - The REQ switch and the snoop multicast take their port count from
-       the package, and the snoop engine holds 64 entries in RAMs, so none
-       of them has a size small enough for a proof. They are checked in
-       simulation only. The issue job uses the low three set bits, and the
-       walk inputs of its harness are left free.
+       the package and have no job. The buckets' job was not decided by the
+       pdr engine within 30 minutes and runs outside CI as a bounded check
+       of 7 cycles from reset. The tracker and the I/O write unit have
+       no parameter for their sizes, so the arrival order of a line's chain,
+       one active entry per line, one free per allocation and the same-ID
+       write order are checked in simulation only, by the tracker's and the
+       I/O write unit's bound checkers. The snoop job proves the answer
+       collection at 2 entries and leaves the count of data beats free. The
+       decision job assumes that the SF entries read keep the ownership
+       rules, which it proves for every entry written. The issue job uses
+       the low three set bits, and the walk inputs of its harness are left
+       free.
    * - 6
      - Several ways or words in error in one read count as one event
      - The pipeline reports one SF and one tag record per pass, and the data

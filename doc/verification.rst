@@ -663,9 +663,13 @@ when ``FORMAL`` is defined. A harness per job in ``dv/formal`` starts the
 unit from reset and adds the assumptions on its inputs. Where a property
 needs the other end of a link, it is placed in the harness.
 
-The jobs are given in the following table, with their results and times
-from one run of ``make formal`` on one core, which took 2 minutes 8 seconds
-in all. The times vary by about a third from run to run.
+The jobs are given in the following table, with their results and the
+process time that SymbiYosys reported for each in one run of ``make
+formal``. That run had two jobs at once on a machine shared with other
+work, and took 19 minutes 14 seconds of wall-clock time and 4 minutes 58
+seconds of CPU time in all, so on 2 free cores it needs about 2.5 minutes.
+An earlier run of the first eight jobs on one free core took 2 minutes 8
+seconds. The times vary by about a third from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -682,7 +686,7 @@ in all. The times vary by about a third from run to run.
        repeated or reordered. The count matches the pushes and pops, and
        ready and valid follow the flags.
      - abc pdr, unbounded
-     - proved in 2 s
+     - proved in 4 s
    * - lhn_age_arb
      - 4 slots
      - The grant is one-hot, lies within the requests, exists whenever a slot
@@ -691,7 +695,7 @@ in all. The times vary by about a third from run to run.
        granted and a granted slot requests again only after its next
        allocation.
      - abc pdr, unbounded
-     - proved in under 1 s
+     - proved in 1 s
    * - lhn_port_credit
      - 4 credits
      - Nothing is owed before the initial return, and at most the credit
@@ -710,7 +714,7 @@ in all. The times vary by about a third from run to run.
        in which its slice's output register was free in the cycle before.
        Sources hold a head, unchanged, until it is taken.
      - abc pdr, unbounded
-     - proved in 1 s
+     - proved in 2 s
    * - lhn_fab_out_switch
      - 4 slices of which 2 send, 2 ports, queues of 3 with a window of 2,
        1-bit messages
@@ -721,7 +725,7 @@ in all. The times vary by about a third from run to run.
        which the port's output register was free in the cycle before.
        Slices hold a message until it is taken and name existing ports.
      - abc pdr, unbounded
-     - proved in 36 s
+     - proved in 92 s
    * - lhn_trk_grant
      - 64 entries with free phases, retry FIFOs of 3, link FIFOs of 2
      - Each CRD_GRANT goes to the oldest retried request of its class whose
@@ -729,10 +733,14 @@ in all. The times vary by about a third from run to run.
        in first-retry order. The reserved entry is free and of the class's
        pool, and a general entry goes to an eviction only while no general
        request waits. Reservations reach the link head in grant order. A
-       class is granted within 2 cycles in which it could be granted (one
-       to load its FIFO head from RAM, one for a grant to the other class).
+       class is held back in at most 2 cycles in which it could be granted
+       (one to load its FIFO head from RAM, one for a grant to the other
+       class), and a retried request with k requests of its class ahead is
+       granted within 2(k + 1) such cycles, the bound stated in the
+       interface specification (Retry and credit grants). The retried-line
+       checks are left to the bucket job.
      - abc pdr, unbounded
-     - proved in 55 s
+     - proved in 67 s
    * - lhn_trk_link
      - The linking stage with the grant job's FIFO sizes, 64 entries with
        free state
@@ -741,7 +749,7 @@ in all. The times vary by about a third from run to run.
        assumes and the retried-line counter relies on. The grant's other
        checks are removed from this job.
      - abc pdr, unbounded
-     - proved in 18 s
+     - proved in 43 s
    * - lhn_trk_issue
      - 4 of 64 entries in use, lines over 8 sets in 4 banks
      - A pass is never presented to a set held by a pass presented in the
@@ -751,7 +759,31 @@ in all. The times vary by about a third from run to run.
        its proved rules (one-hot, among the requests, present whenever a
        slot requests), so the rule holds for any such pick.
      - abc pdr, unbounded
-     - proved in 2 s
+     - proved in 4 s
+   * - lhn_pipe_decide
+     - The P3 decision as shipped (16 SF ways, 16 requesters), lookup and
+       completion passes
+     - A pass that grants E or M sends an invalidating snoop (INV,
+       INV_DATA or FWD_UNIQUE) to every other holder in the SF entry. Every
+       SF entry written keeps one owner at most: S has holders and no
+       owner, O has its owner among the holders, and U has its owner as the
+       only holder. The arrays' valid entries are assumed to keep the same
+       rules, with one hit way at most, requester opcodes come from
+       requester ports, and a completion pass that follows a holder's answer
+       finds an owned entry, as the tracker holds the line between the two
+       passes.
+     - abc pdr, unbounded
+     - proved in 3 s
+   * - lhn_snoop
+     - 2 entries (64 as shipped), 16 requesters, answers, data beats and
+       fabric ready free
+     - Each target of a request receives one message, every answer is
+       counted once and only from a target, and an entry is reported done
+       only after one message to and one counted answer from each of its
+       targets. The pipeline sends an entry one request at a time, with
+       disjoint target vectors.
+     - abc pdr, unbounded
+     - proved in 76 s
 
 Each proof starts from reset and takes its inputs free within the stated
 assumptions. The RSP and DAT inbound classes use ``lhn_fab_in_switch``, and
@@ -762,16 +794,38 @@ job. Their rules are checked in simulation by their bound checkers.
 
 The grant job assumes that the linking stage removes at most one
 reservation per cycle and only from a valid head, and the link job proves
-it with the linking stage in place. The retried-line buckets (which lines
-a newcomer must wait behind) and the snoop engine's answer collection have
-no formal job. The issue job checks the issue unit against the pipeline's
+it with the linking stage in place.
+
+The retried-line buckets have a job outside ``make formal``,
+``dv/formal/bounded/lhn_trk_bucket.sby``, with the grant job's sizes, 4
+buckets (256 as shipped) and lines of 4 bits. It checks that while a
+retried request has not linked, a newcomer to its line reads the line as
+pending (``a_line_pending``), and that each bucket that is not full counts
+exactly the unlinked retried requests of its lines (``a_bucket_count``).
+A reservation is assumed to link with the line of the request that was
+retried. The pdr engine did not decide it within 30 minutes on the shared
+machine, so it is no proof and is kept out of CI. The file runs it as a
+bounded check with smtbmc and yices of depth 7 (the first 7 cycles from
+reset). A run to depth 10 had checked those 7 cycles without a failure
+after 12 minutes, when it was stopped. That depth is too short to fill a
+bucket. Both checks also run in simulation in the tracker's bound
+checker.
+
+The tracker's line chains
+(arrival order, one active entry per line, one free per allocation) and the
+I/O write unit's same-ID order have no job either, because neither unit has
+a size parameter, and they are checked in simulation by their bound
+checkers. The issue job checks the issue unit against the pipeline's
 stages as the design describes them, while ``a_pass_clear`` in the
 tracker's checker compares each pass with the pipeline's own busy report in
 simulation. Walk passes of the maintenance engine are outside both.
 
 The size reductions use the units' parameters. The retry and link FIFO
 depths of ``lhn_trk_grant`` are parameters whose defaults give the shipped
-depths (17 x 64 and 64).
+depths (17 x 64 and 64), and so are its bucket count (256) and the entry
+count of ``lhn_snoop`` (64).
+The decision job runs at the shipped size, because the decision is
+combinational.
 
 Each job was also run against a copy of its unit with one fault put in,
 and each failed as expected. The faults were a registered FIFO output not
@@ -783,9 +837,15 @@ older one to the same port or never marks a taken entry gone, a grant turn
 that never alternates, an eviction granted a general entry while its own
 pool has one free, a retry FIFO head offered before its RETRY has left, a
 resend linked without a valid link head, and three of the issue unit's set
-and bank compares, each removed on its own. The wait bounds of the age
-arbiter, the credit return, the inbound switch and the grant were also
-checked as tight, because one cycle less fails. With two slices sending,
+and bank compares, each removed on its own. The decision job failed with
+row R6 sending no snoop (``a_exclusive_grant``) and with a holder's E or M
+answer making the entry U while other holders remain (``a_sf_one_owner``).
+The snoop job failed with answers counted without their pending bit
+(``a_answer_counted_once``) and with an entry completing before its
+answers (``a_done_all_answered``). The wait bounds of the age arbiter, the
+credit return, the inbound switch and the grant were also checked as tight,
+because one cycle less fails, and so was the per-request bound of the grant
+job (2k + 1 cycles fails). With two slices sending,
 the outbound switch's bound of 3 cycles is not reached. The queue fault and
 the grant turn fault were also run in the fabric and tracker unit
 testbenches in the second simulator, where the new assertions fired in both
@@ -1020,6 +1080,14 @@ first error rather than logging every later one until the watchdog. A build
 error, a wall-clock time-out (300 s) or a missing result is no kill and fails
 CI. The waivers are counted once over the
 whole table, and more than two fail CI.
+
+A mutant waived as equivalent is proved so with eqy. ``dv/mutants/equiv.sh``
+writes the row's file with the fault under ``build/``, and the row's job
+compares the module as shipped with that copy. M020 (the cast width of the
+constant 1 in the HTID table's beat count) was proved equivalent this way,
+with every partition of the module proved in one run of 8 minutes 41
+seconds on a loaded machine. The same job failed on a copy with the
+constant changed to 2. These jobs are not part of CI.
 
 Measured time
 -------------

@@ -1,0 +1,139 @@
+// -----------------------------------------------------------------------------
+// lhn_trk_bucket_formal.sv
+// Formal harness for the retried-line buckets
+// -----------------------------------------------------------------------------
+
+module lhn_trk_bucket_formal
+  import lhn_pkg::*;
+  import lhn_trk_pkg::*;
+#(
+    parameter  int unsigned RETRY_DEPTH = 3,
+    parameter  int unsigned LINK_DEPTH  = 2,
+    parameter  int unsigned BUCKETS     = 4,
+    parameter  int unsigned LINE_BITS   = 4,
+    localparam int unsigned CountWidth  = $clog2(RETRY_DEPTH + 1)
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input lhn_trk_view_t     [    NUM_ENTRIES-1:0] entry_view,
+    input logic              [LINE_ADDR_WIDTH-1:0] request_line,
+    input logic                                    retry_push_valid,
+    input lhn_retry_class_e                        retry_push_class,
+    input lhn_trk_retry_id_t                       retry_push_id,
+    input logic              [    NUM_CLASSES-1:0] retry_sent,
+    input logic              [    NUM_CLASSES-1:0] link_pop,
+    input logic                                    grant_ready
+);
+
+  logic                                                 first_cycle_q = 1'b1;
+  logic              [NUM_CLASSES-1:0]                  link_head_valid;
+  logic              [NUM_CLASSES-1:0][ENTRY_WIDTH-1:0] link_head_entry;
+  logic              [NUM_CLASSES-1:0]                  retry_waiting;
+  logic              [NUM_ENTRIES-1:0]                  reserve_en;
+  lhn_trk_retry_id_t                                    reserve_id;
+  lhn_retry_class_e                                     reserve_class;
+  logic                                                 grant_valid;
+  lhn_trk_notice_t                                      grant_notice;
+  logic              [NUM_CLASSES-1:0][ CountWidth-1:0] queued_q;
+  logic              [NUM_CLASSES-1:0][ CountWidth-1:0] unsent_q;
+  logic              [NUM_CLASSES-1:0]                  pushed;
+  logic              [NUM_CLASSES-1:0]                  granted;
+  logic              [NUM_CLASSES-1:0][LINE_BITS-1:0]   linked_line;
+
+  lhn_trk_grant #(
+      .RETRY_DEPTH(RETRY_DEPTH),
+      .LINK_DEPTH (LINK_DEPTH),
+      .BUCKETS    (BUCKETS)
+  ) u_grant (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .entry_view      (entry_view),
+      .request_line    (request_line),
+      .retry_push_valid(retry_push_valid),
+      .retry_push_class(retry_push_class),
+      .retry_push_id   (retry_push_id),
+      .retry_sent      (retry_sent),
+      .link_pop        (link_pop),
+      .link_head_valid (link_head_valid),
+      .link_head_entry (link_head_entry),
+      .retry_waiting   (retry_waiting),
+      .reserve_en      (reserve_en),
+      .reserve_id      (reserve_id),
+      .reserve_class   (reserve_class),
+      .grant_valid     (grant_valid),
+      .grant_notice    (grant_notice),
+      .grant_ready     (grant_ready)
+  );
+
+  always_ff @(posedge clk) begin
+    first_cycle_q <= 1'b0;
+  end
+
+  // Retried requests held and RETRY messages still to leave
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      pushed[class_index]  = retry_push_valid && (retry_push_class == class_index);
+      granted[class_index] = grant_valid && grant_ready && (reserve_class == class_index);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+      unsent_q <= '0;
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        queued_q[class_index] <= queued_q[class_index] + CountWidth'(pushed[class_index])
+                                 - CountWidth'(granted[class_index]);
+        unsent_q[class_index] <= unsent_q[class_index] + CountWidth'(pushed[class_index])
+                                 - CountWidth'(retry_sent[class_index]);
+      end
+    end
+  end
+
+  // A parked reservation links the line of its entry, any other the line of the resend
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if (entry_view[link_head_entry[class_index]].phase == PHASE_PARKED) begin
+        linked_line[class_index] = entry_view[link_head_entry[class_index]].req.line_addr[LINE_BITS-1:0];
+      end else begin
+        linked_line[class_index] = request_line[LINE_BITS-1:0];
+      end
+    end
+  end
+
+  // Lines use the low LINE_BITS bits. A reservation links with the line of
+  // the request that was retried, as a resend repeats its request, which the
+  // checker's reference queue holds in grant order.
+  always_comb begin
+    if (rst_n) begin
+      assume ((request_line >> LINE_BITS) == '0);
+      for (int index = 0; index < NUM_ENTRIES; index++) begin
+        assume ((entry_view[index].req.line_addr >> LINE_BITS) == '0);
+      end
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (link_pop[class_index]) begin
+          assume (linked_line[class_index] == u_grant.u_lhn_trk_grant_chk.link_line_q[class_index][
+                  u_grant.u_lhn_trk_grant_chk.link_head_q[class_index]][LINE_BITS-1:0]);
+        end
+      end
+    end
+  end
+
+  // The FIFOs never overflow, each RETRY leaves after its retry, and the
+  // linking stage removes one reservation at most per cycle, from a head
+  always_comb begin
+    if (first_cycle_q) begin
+      assume (!rst_n);
+    end
+    if (rst_n) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        assume (!pushed[class_index] || (32'(queued_q[class_index]) < RETRY_DEPTH));
+        assume (!retry_sent[class_index] || (unsent_q[class_index] != '0) || pushed[class_index]);
+        assume (!link_pop[class_index] || link_head_valid[class_index]);
+      end
+      assume ((link_pop & (link_pop - 1'b1)) == '0);
+    end
+  end
+
+endmodule
