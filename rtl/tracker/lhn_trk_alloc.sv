@@ -527,13 +527,12 @@ module lhn_trk_alloc
   end
 
   // Both candidate lines are checked and the link source picks after, as for the CAM
-  assign binv_new_block = maint_trk_bank_block[bank_of(
-      binv_q.line_addr
-  )] || (maint_trk_hold_valid &&
-         (binv_q.line_addr[SLC_SET_WIDTH-1:BANK_WIDTH] == maint_trk_hold_group));
-  assign other_new_block = maint_trk_bank_block[bank_of(
-      other_line
-  )] || (maint_trk_hold_valid && (other_line[SLC_SET_WIDTH-1:BANK_WIDTH] == maint_trk_hold_group));
+  assign binv_new_block = walk_blocks(
+      binv_q.line_addr, maint_trk_bank_block, maint_trk_hold_valid, maint_trk_hold_group
+  );
+  assign other_new_block = walk_blocks(
+      other_line, maint_trk_bank_block, maint_trk_hold_valid, maint_trk_hold_group
+  );
   assign maint_new_block = maint_trk_stall || (binv_valid_q ? binv_new_block : other_new_block);
 
   // Entries of the held set that have looked up or have a pass in flight
@@ -546,5 +545,16 @@ module lhn_trk_alloc
   end
 
   assign trk_maint_window = window_q;
+
+  // ---------------------------------------------------------------------------
+  // Walk block of a new head
+  // ---------------------------------------------------------------------------
+
+  function automatic logic walk_blocks(
+      input logic [LINE_ADDR_WIDTH-1:0] line, input logic [NUM_BANKS-1:0] bank_block,
+      input logic hold_valid, input logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] hold_group);
+    return bank_block[bank_of(line)] ||
+        (hold_valid && (line[SLC_SET_WIDTH-1:BANK_WIDTH] == hold_group));
+  endfunction
 
 endmodule

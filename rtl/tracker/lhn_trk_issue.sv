@@ -48,7 +48,6 @@ module lhn_trk_issue
   logic                                pass_valid_q;
   lhn_pass_t                           pass_q;
   logic          [  SLC_SET_WIDTH-1:0] pass_set;
-  logic          [  SLC_SET_WIDTH-1:0] walk_set;
   logic                                slot_valid;
   logic          [  SLC_SET_WIDTH-1:0] slot_set;
   logic                                first_valid_q;
@@ -74,9 +73,8 @@ module lhn_trk_issue
 
   // A walk pass takes an issue slot that the pass register left empty, and
   // it can write an uncorrectable way, so it enters the history like a pass
-  assign walk_set   = walk_pass_set;
   assign slot_valid = pass_valid_q || walk_pass_valid;
-  assign slot_set   = pass_valid_q ? pass_set : walk_set;
+  assign slot_set   = pass_valid_q ? pass_set : walk_pass_set;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,7 +106,7 @@ module lhn_trk_issue
     for (int index = 0; index < NUM_ENTRIES; index++) begin
       line_next[index] = link_en[index] ? new_req.line_addr : entry_view[index].req.line_addr;
       early_busy_d[index] = (pass_valid_q && (slc_set_of(line_next[index]) == pass_set)) ||
-          (walk_pass_valid && (slc_set_of(line_next[index]) == walk_set)) ||
+          (walk_pass_valid && (slc_set_of(line_next[index]) == walk_pass_set)) ||
           (first_valid_q && (bank_of(line_next[index]) == first_set_q[BANK_WIDTH-1:0]));
     end
   end
@@ -129,7 +127,7 @@ module lhn_trk_issue
       is_complete[index] = (entry_view[index].phase == PHASE_COMPLETE);
       busy[index] = early_busy_q[index] ||
           (pass_valid_q && (slc_set_of(entry_view[index].req.line_addr) == pass_set)) ||
-          (walk_pass_armed && (slc_set_of(entry_view[index].req.line_addr) == walk_set));
+          (walk_pass_armed && (slc_set_of(entry_view[index].req.line_addr) == walk_pass_set));
     end
   end
 
@@ -172,7 +170,7 @@ module lhn_trk_issue
       new_req.line_addr
   ) == pass_set)) || (walk_pass_armed && (slc_set_of(
       new_req.line_addr
-  ) == walk_set)) || (first_valid_q && (slc_set_of(
+  ) == walk_pass_set)) || (first_valid_q && (slc_set_of(
       new_req.line_addr
   ) == first_set_q)) || (second_valid_q && (bank_of(
       new_req.line_addr
