@@ -6,8 +6,9 @@
 module lhn_maint_walk
   import lhn_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [SLICE_ID_WIDTH-1:0] strap_slice_id,
 
     // Operation, range and start from the configuration block
     // Only the maintenance fields of the configuration are read here
@@ -57,6 +58,8 @@ module lhn_maint_walk
   localparam logic [WaitWidth-1:0] StallAfter = WaitWidth'(3);
   localparam logic [SLC_SET_WIDTH:0] LastWalked = (SLC_SET_WIDTH + 1)'(SLC_SETS);
   localparam logic [BANK_WIDTH-1:0] LastBank = BANK_WIDTH'(NUM_BANKS - 1);
+  localparam int unsigned UpperWidth = LINE_ADDR_WIDTH - BANK_WIDTH;
+  localparam int unsigned SpanWidth = LINE_ADDR_WIDTH + 1;
 
   typedef enum logic [3:0] {
     WALK_IDLE    = 4'd0,
@@ -66,7 +69,9 @@ module lhn_maint_walk
     WALK_CAPTURE = 4'd4,
     WALK_EMIT    = 4'd5,
     WALK_FINISH  = 4'd6,
-    WALK_DRAIN   = 4'd7
+    WALK_DRAIN   = 4'd7,
+    WALK_ENDS    = 4'd8,
+    WALK_BOUND   = 4'd9
   } walk_state_e;
 
   walk_state_e                                                            state_q;
@@ -77,6 +82,11 @@ module lhn_maint_walk
   logic          [     GroupWidth-1:0]                                    group_q;
   logic          [      PassWidth-1:0]                                    pass_q;
   logic          [    SLC_SET_WIDTH:0]                                    walked_q;
+  logic          [    SLC_SET_WIDTH:0]                                    target_q;
+  logic          [      SpanWidth-1:0]                                    first_line_q;
+  logic          [LINE_ADDR_WIDTH-1:0]                                    last_line_q;
+  logic                                                                   one_pass_q;
+  logic                                                                   one_pass_high_q;
   logic                                                                   done_q;
   logic          [      WaitWidth-1:0]                                    wait_q;
   logic          [                1:0]                                    issued_q;
@@ -89,11 +99,36 @@ module lhn_maint_walk
   logic          [  SLC_SET_WIDTH-1:0]                                    pass_set;
   logic                                                                   slot_hazard;
   logic                                                                   issue;
+  logic                                                                   pass_last;
+  logic                                                                   pass_high;
   logic          [     BANK_WIDTH-1:0]                                    walk_bank;
+  logic                                                                   walk_high;
+  logic                                                                   capture_slc;
   logic                                                                   capture_low;
   logic                                                                   capture_high;
   logic                                                                   capture_last;
   logic                                                                   finish_ready;
+
+  logic          [     UpperWidth-1:0]                                    base_upper;
+  logic          [       UpperWidth:0]                                    next_upper;
+  logic          [LINE_ADDR_WIDTH-1:0]                                    limit_last;
+  logic          [     UpperWidth-1:0]                                    last_upper;
+  logic          [     UpperWidth-1:0]                                    prior_upper;
+  logic          [     BANK_WIDTH-1:0]                                    base_bank;
+  logic          [     BANK_WIDTH-1:0]                                    next_bank;
+  logic          [     BANK_WIDTH-1:0]                                    last_bank;
+  logic          [     BANK_WIDTH-1:0]                                    prior_bank;
+  logic          [      SpanWidth-1:0]                                    first_line;
+  logic          [LINE_ADDR_WIDTH-1:0]                                    last_line;
+  logic          [      SpanWidth-1:0]                                    span;
+  logic          [     GroupWidth-1:0]                                    first_group;
+  logic          [     GroupWidth-1:0]                                    last_group;
+  logic                                                                   slice_empty;
+  logic                                                                   slice_full;
+  logic          [     GroupWidth-1:0]                                    group_span;
+  logic          [       GroupWidth:0]                                    group_count;
+  logic          [    SLC_SET_WIDTH:0]                                    slice_target;
+  logic                                                                   slice_one_pass;
 
   logic          [     GroupWidth-1:0]                                    list_group_q;
   logic          [      NUM_BANKS-1:0][  SLC_WAYS-1:0][SLC_TAG_WIDTH-1:0] slc_tag_q;
@@ -141,22 +176,35 @@ module lhn_maint_walk
   // ---------------------------------------------------------------------------
 
   // A group is four set indices, one per bank, walked under one hold: the
-  // four first passes, then the four second passes
+  // four first passes, then the four second passes. A one-pass walk issues
+  // only the passes of the SF half that its range maps to, and each of them
+  // reads the SLC set as well.
   assign in_pass      = (state_q == WALK_PASS);
   assign walk_bank    = bank_of(pipe_maint_walk.line_addr);
-  assign capture_low  = pipe_maint_walk_valid && !pipe_maint_walk.line_addr[SLC_SET_WIDTH];
-  assign capture_high = pipe_maint_walk_valid && pipe_maint_walk.line_addr[SLC_SET_WIDTH];
-  assign capture_last = capture_high && (walk_bank == LastBank);
+  assign walk_high    = pipe_maint_walk.line_addr[SLC_SET_WIDTH];
+  assign capture_slc  = pipe_maint_walk_valid && (one_pass_q || !walk_high);
+  assign capture_low  = pipe_maint_walk_valid && !walk_high;
+  assign capture_high = pipe_maint_walk_valid && walk_high;
   assign any_pending  = |bank_pending;
   assign finish_ready = !request_valid_q && !any_pending && trk_maint_idle;
+
+  assign capture_last = (capture_high || (one_pass_q && capture_slc)) && (walk_bank == LastBank);
 
   always_comb begin
     state_d = state_q;
     case (state_q)
       WALK_IDLE: begin
-        if (start) begin
-          state_d = range_empty ? WALK_FINISH : WALK_SETTLE;
+        if (start && range_empty) begin
+          state_d = WALK_FINISH;
+        end else if (start) begin
+          state_d = (cfg_maint_cfg.maint_op == MAINT_FLUSH) ? WALK_SETTLE : WALK_ENDS;
         end
+      end
+      WALK_ENDS: begin
+        state_d = WALK_BOUND;
+      end
+      WALK_BOUND: begin
+        state_d = slice_empty ? WALK_FINISH : WALK_SETTLE;
       end
       // The window report of the held group arrives one cycle after the hold
       WALK_SETTLE: begin
@@ -168,7 +216,7 @@ module lhn_maint_walk
         end
       end
       WALK_PASS: begin
-        if (issue && (pass_q == '1)) begin
+        if (issue && pass_last) begin
           state_d = WALK_CAPTURE;
         end
       end
@@ -179,7 +227,7 @@ module lhn_maint_walk
       end
       WALK_EMIT: begin
         if (!any_pending) begin
-          state_d = (walked_q == LastWalked) ? WALK_FINISH : WALK_SETTLE;
+          state_d = (walked_q == target_q) ? WALK_FINISH : WALK_SETTLE;
         end
       end
       WALK_FINISH: begin
@@ -204,16 +252,21 @@ module lhn_maint_walk
       group_q  <= '0;
       pass_q   <= '0;
       walked_q <= '0;
+      target_q <= '0;
       done_q   <= 1'b0;
     end else begin
       state_q <= state_d;
       if (issue) begin
-        pass_q <= pass_q + 1'b1;
+        pass_q <= pass_last ? '0 : pass_q + 1'b1;
       end
       if (start) begin
         group_q  <= '0;
         walked_q <= '0;
+        target_q <= LastWalked;
         done_q   <= 1'b0;
+      end else if (state_q == WALK_BOUND) begin
+        group_q  <= first_group;
+        target_q <= slice_target;
       end else if ((state_q == WALK_CAPTURE) && capture_last) begin
         group_q  <= group_q + 1'b1;
         walked_q <= walked_q + (SLC_SET_WIDTH + 1)'(NUM_BANKS);
@@ -222,6 +275,76 @@ module lhn_maint_walk
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Groups of a range walk
+  // ---------------------------------------------------------------------------
+
+  // Every aligned four lines hold one line of each slice, at bank
+  // slice ^ fold(upper bits), so the slice's first line in the range lies in
+  // the base's four lines or the next four, and its last in the limit's or the
+  // four before
+  assign base_upper = base_q[LINE_ADDR_WIDTH-1:BANK_WIDTH];
+  assign next_upper = {1'b0, base_upper} + 1'b1;
+  assign limit_last = limit_q - 1'b1;
+  assign last_upper = limit_last[LINE_ADDR_WIDTH-1:BANK_WIDTH];
+
+  // The four lines before the limit's are found from the limit itself, so
+  // that no second carry chain follows the first
+  assign prior_upper = limit_q[LINE_ADDR_WIDTH-1:BANK_WIDTH] -
+                       ((limit_q[BANK_WIDTH-1:0] == '0) ? UpperWidth'(2) : UpperWidth'(1));
+
+  assign base_bank = strap_slice_id ^ fold_upper(base_upper);
+  assign next_bank = strap_slice_id ^ fold_upper(next_upper[UpperWidth-1:0]);
+  assign last_bank = strap_slice_id ^ fold_upper(last_upper);
+  assign prior_bank = strap_slice_id ^ fold_upper(prior_upper);
+
+  assign first_line = (base_bank >= base_q[BANK_WIDTH-1:0]) ? {1'b0, base_upper, base_bank} :
+                                                              {next_upper, next_bank};
+  assign last_line  = (last_bank <= limit_last[BANK_WIDTH-1:0]) ? {last_upper, last_bank} :
+                                                                  {prior_upper, prior_bank};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_line_q <= '0;
+      last_line_q  <= '0;
+    end else if (state_q == WALK_ENDS) begin
+      first_line_q <= first_line;
+      last_line_q  <= last_line;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      one_pass_q      <= 1'b0;
+      one_pass_high_q <= 1'b0;
+    end else if (start) begin
+      one_pass_q      <= 1'b0;
+      one_pass_high_q <= 1'b0;
+    end else if (state_q == WALK_BOUND) begin
+      one_pass_q      <= slice_one_pass;
+      one_pass_high_q <= first_line_q[SLC_SET_WIDTH];
+    end
+  end
+
+  // From the first line's group to the last line's, wrapping. A range of at
+  // least the index space, or one whose indices wrap inside one group, takes
+  // every group.
+  assign span = {1'b0, last_line_q} - first_line_q;
+  assign first_group = first_line_q[SLC_SET_WIDTH-1:BANK_WIDTH];
+  assign last_group = last_line_q[SLC_SET_WIDTH-1:BANK_WIDTH];
+  assign group_span = last_group - first_group;
+  assign slice_empty = (first_line_q >= {1'b0, limit_q});
+  assign slice_full   = (span >= SpanWidth'(SLC_SETS)) ||
+                        ((group_span == '0) &&
+                         (last_line_q[BANK_WIDTH-1:0] < first_line_q[BANK_WIDTH-1:0]));
+  assign group_count = {1'b0, group_span} + 1'b1;
+  assign slice_target = slice_full ? LastWalked : {group_count, {BANK_WIDTH{1'b0}}};
+
+  // Lines less than the index space apart whose SF half bits agree all lie in
+  // one half, so the other half's SF sets hold no line of the range
+  assign slice_one_pass = (span < SpanWidth'(SLC_SETS)) &&
+                          (first_line_q[SLC_SET_WIDTH] == last_line_q[SLC_SET_WIDTH]);
 
   // ---------------------------------------------------------------------------
   // Issue hold
@@ -252,13 +375,15 @@ module lhn_maint_walk
   end
 
   assign issue = in_pass && !trk_pipe_pass_valid && !slot_hazard;
+  assign pass_last = one_pass_q ? (pass_q[BANK_WIDTH-1:0] == LastBank) : (pass_q == '1);
+  assign pass_high = one_pass_q ? one_pass_high_q : pass_q[BANK_WIDTH];
   assign maint_trk_pass_armed = in_pass;
 
   always_comb begin
     maint_pipe_pass           = '0;
     maint_pipe_pass.kind      = PASS_WALK;
     maint_pipe_pass.opcode    = invalidate ? OP_CLEAN_INV : OP_CLEAN;
-    maint_pipe_pass.line_addr = LINE_ADDR_WIDTH'({pass_q[BANK_WIDTH], pass_set});
+    maint_pipe_pass.line_addr = LINE_ADDR_WIDTH'({pass_high, pass_set});
   end
 
   assign maint_pipe_pass_valid = issue;
@@ -308,8 +433,10 @@ module lhn_maint_walk
 
   always_comb begin
     pending_set = '0;
+    if (capture_slc) begin
+      pending_set[walk_bank][SLC_WAYS-1:0] = keep_slc;
+    end
     if (capture_low) begin
-      pending_set[walk_bank][SLC_WAYS-1:0]     = keep_slc;
       pending_set[walk_bank][SfFirst+:SF_WAYS] = keep_sf;
     end
     if (capture_high) begin
@@ -318,11 +445,13 @@ module lhn_maint_walk
   end
 
   always_ff @(posedge clk) begin
-    if (capture_low) begin
+    if (capture_slc) begin
       list_group_q <= pipe_maint_walk.line_addr[SLC_SET_WIDTH-1:BANK_WIDTH];
       for (int way = 0; way < SLC_WAYS; way++) begin
         slc_tag_q[walk_bank][way] <= pipe_maint_walk.slc_tag[way].tag;
       end
+    end
+    if (capture_low) begin
       for (int way = 0; way < SF_WAYS; way++) begin
         sf_tag_q[walk_bank][way] <= pipe_maint_walk.sf_entry[way].tag;
       end
@@ -424,5 +553,14 @@ module lhn_maint_walk
   assign maint_cfg_busy = (state_q != WALK_IDLE);
   assign maint_cfg_done = done_q;
   assign maint_cfg_walked = walked_q;
+
+  function automatic logic [BANK_WIDTH-1:0] fold_upper(input logic [UpperWidth-1:0] upper);
+    logic [BANK_WIDTH-1:0] fold;
+    fold = '0;
+    for (int chunk = 0; chunk < UpperWidth / BANK_WIDTH; chunk++) begin
+      fold ^= upper[BANK_WIDTH*chunk+:BANK_WIDTH];
+    end
+    return fold;
+  endfunction
 
 endmodule

@@ -24,6 +24,7 @@ module lhn_maint_walk_chk
     input logic                                          maint_cfg_busy,
     input logic                                          maint_cfg_done,
     input logic           [             SLC_SET_WIDTH:0] maint_cfg_walked,
+    input logic           [             SLC_SET_WIDTH:0] target_q,
     input logic           [         LINE_ADDR_WIDTH-1:0] base_q,
     input logic           [         LINE_ADDR_WIDTH-1:0] limit_q,
     input lhn_maint_op_e                                 op_q
@@ -53,6 +54,10 @@ module lhn_maint_walk_chk
   a_walked_limit :
   assert property (32'(maint_cfg_walked) <= SLC_SETS)
   else $error("lhn_maint_walk walked more than every set index");
+
+  a_walked_target :
+  assert property (maint_cfg_walked <= target_q)
+  else $error("lhn_maint_walk walked past the groups of its range");
 
   a_done_after_drain :
   assert property ($rose(maint_cfg_done) |-> $past(maint_cfg_busy))
@@ -124,6 +129,7 @@ bind lhn_maint_walk lhn_maint_walk_chk u_lhn_maint_walk_chk (
     .maint_cfg_busy       (maint_cfg_busy),
     .maint_cfg_done       (maint_cfg_done),
     .maint_cfg_walked     (maint_cfg_walked),
+    .target_q             (target_q),
     .base_q               (base_q),
     .limit_q              (limit_q),
     .op_q                 (op_q)

@@ -318,6 +318,7 @@ module lhn_slice
   lhn_maint_walk u_maint_walk (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .strap_slice_id        (strap_slice_id),
     .cfg_maint_cfg         (cfg_slc_cfg),
     .trk_pipe_pass_valid   (trk_pipe_pass_valid),
     .pipe_maint_busy       (pipe_trk_busy),

@@ -20,6 +20,7 @@ module tb_maint_walk;
 
   logic                                          clk;
   logic                                          rst_n;
+  logic           [          SLICE_ID_WIDTH-1:0] slice_id;
   lhn_slice_cfg_t                                cfg;
   logic                                          trk_pass_valid;
   lhn_pipe_busy_t                                pipe_busy;
@@ -52,6 +53,7 @@ module tb_maint_walk;
   lhn_maint_walk u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .strap_slice_id       (slice_id),
       .cfg_maint_cfg        (cfg),
       .trk_pipe_pass_valid  (trk_pass_valid),
       .pipe_maint_busy      (pipe_busy),
@@ -83,6 +85,8 @@ module tb_maint_walk;
 
   int errors;
   int cycle;
+  int last_groups;
+  int last_passes;
 
   function automatic int urand(input int limit);
     return $urandom_range(limit - 1, 0);
@@ -108,7 +112,16 @@ module tb_maint_walk;
   lhn_sf_state_e                     sf_state [ SF_SETS][ SF_WAYS];
   bit            [ SF_TAG_WIDTH-1:0] sf_tag   [ SF_SETS][ SF_WAYS];
 
-  // Tags are drawn from a few values, so that ranges cut through the lines
+  // Slice of a line by the address map, XOR of PA[7+2k:6+2k] for k = 0 to 20
+  function automatic int map_slice(input logic [LINE_ADDR_WIDTH-1:0] line);
+    logic [1:0] fold;
+    fold = '0;
+    for (int k = 0; k < LINE_ADDR_WIDTH / 2; k++) fold ^= line[2*k+:2];
+    return int'(fold);
+  endfunction
+
+  // Tags are drawn from a few values, so that ranges cut through the lines.
+  // Two tag bits are then set so that every line belongs to the slice.
   task automatic fill_arrays(input int percent);
     lhn_sf_state_e states[3] = '{SF_S, SF_O, SF_U};
     for (int set = 0; set < SLC_SETS; set++) begin
@@ -116,6 +129,9 @@ module tb_maint_walk;
         slc_valid[set][way] = urand(100) < percent;
         slc_dirty[set][way] = urand(2) == 0;
         slc_tag[set][way]   = SLC_TAG_WIDTH'(urand(TagValues));
+        slc_tag[set][way][1:0] ^= 2'(map_slice(
+            {slc_tag[set][way], SLC_SET_WIDTH'(set)}
+        ) ^ int'(slice_id));
       end
     end
     for (int set = 0; set < SF_SETS; set++) begin
@@ -123,6 +139,9 @@ module tb_maint_walk;
         sf_valid[set][way] = urand(100) < percent;
         sf_state[set][way] = sf_valid[set][way] ? states[urand(3)] : SF_I;
         sf_tag[set][way]   = SF_TAG_WIDTH'(urand(TagValues));
+        sf_tag[set][way][2:1] ^= 2'(map_slice(
+            {sf_tag[set][way], SF_SET_WIDTH'(set)}
+        ) ^ int'(slice_id));
       end
     end
   endtask
@@ -194,6 +213,17 @@ module tb_maint_walk;
     end
   end
 
+  // SLC and SF sets read by walk passes
+  int visited[SLC_SETS];
+  int sf_visited[SF_SETS];
+
+  always @(posedge clk) begin
+    if (rst_n && walk_pass_valid) begin
+      visited[slc_set_of(walk_pass.line_addr)]++;
+      sf_visited[sf_set_of(walk_pass.line_addr)]++;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Tracker stand-in
   // ---------------------------------------------------------------------------
@@ -201,6 +231,7 @@ module tb_maint_walk;
   int trk_load;
   int window_left;
   int window_total;
+  bit window_forced;
   int stalls;
   logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] last_hold_group;
   logic last_hold_valid;
@@ -242,7 +273,7 @@ module tb_maint_walk;
         window_left = urand(4) == 0 ? 1 + urand(12) : 0;
         window_total += window_left;
       end
-      window <= hold_valid && (window_left > 0);
+      window <= hold_valid && ((window_left > 0) || window_forced);
       if (window_left > 0) window_left--;
     end
   end
@@ -374,14 +405,87 @@ module tb_maint_walk;
     end
   endfunction
 
+  // Set indices the walk must read: whole groups, from the group of the
+  // slice's first line in the range to that of its last, wrapping. A FLUSH, a
+  // range that spans the index space or one whose indices wrap inside one
+  // group reads every group. The lines are found by a search here. Halves
+  // gets bit h set when SF sets t + 1,024 * h must be read, which is both
+  // halves unless every line of the slice in the range lies in one half.
+  function automatic int expected_sets(
+      input lhn_maint_op_e op, input logic [LINE_ADDR_WIDTH-1:0] base,
+      input logic [LINE_ADDR_WIDTH-1:0] limit, output bit sets[SLC_SETS], output int halves);
+    longint first;
+    longint last;
+    int     first_set;
+    int     last_set;
+    int     groups;
+    foreach (sets[set]) sets[set] = 1'b0;
+    halves = 3;
+    if (op == MAINT_FLUSH) begin
+      foreach (sets[set]) sets[set] = 1'b1;
+      return SLC_SETS / 4;
+    end
+    first = -1;
+    last  = -1;
+    for (
+        longint line = longint'(base); line < longint'(limit) && line < longint'(base) + 8; line++
+    ) begin
+      if (map_slice(LINE_ADDR_WIDTH'(line)) == int'(slice_id)) begin
+        first = line;
+        break;
+      end
+    end
+    for (
+        longint line = longint'(limit) - 1;
+        line >= longint'(base) && line >= longint'(limit) - 8;
+        line--
+    ) begin
+      if (map_slice(LINE_ADDR_WIDTH'(line)) == int'(slice_id)) begin
+        last = line;
+        break;
+      end
+    end
+    if (first < 0) return 0;
+    if (last - first < longint'(SLC_SETS)) begin
+      halves = 0;
+      for (longint line = first; line <= last; line++) begin
+        if (map_slice(LINE_ADDR_WIDTH'(line)) == int'(slice_id)) begin
+          halves |= 1 << int'((line / longint'(SLC_SETS)) % 2);
+        end
+      end
+    end
+    first_set = int'(first % longint'(SLC_SETS));
+    last_set  = int'(last % longint'(SLC_SETS));
+    if ((last - first >= longint'(SLC_SETS)) || ((first_set / 4 == last_set / 4) && (last_set < first_set))) begin
+      groups = SLC_SETS / 4;
+    end else begin
+      groups = ((last_set / 4 - first_set / 4 + SLC_SETS / 4) % (SLC_SETS / 4)) + 1;
+    end
+    for (int group = 0; group < groups; group++) begin
+      for (int bank = 0; bank < 4; bank++) sets[((first_set/4+group)%(SLC_SETS/4))*4+bank] = 1'b1;
+    end
+    return groups;
+  endfunction
+
   task automatic run_op(input lhn_maint_op_e op, input logic [LINE_ADDR_WIDTH-1:0] base,
                         input logic [LINE_ADDR_WIDTH-1:0] limit, input bit empty,
                         output int cycles);
     int expected[logic [LINE_ADDR_WIDTH-1:0]];
+    bit sets[SLC_SETS];
+    int groups;
+    int halves;
+    int passes;
     int start_cycle;
     expected_lines(op, base, limit, expected);
+    groups = empty ? 0 : expected_sets(op, base, limit, sets, halves);
+    if (empty) foreach (sets[set]) sets[set] = 1'b0;
+    passes = (halves == 3) ? 2 : 1;
+    last_groups = groups;
+    last_passes = passes;
     taken.delete();
     taken_count = 0;
+    foreach (visited[set]) visited[set] = 0;
+    foreach (sf_visited[set]) sf_visited[set] = 0;
 
     @(negedge clk);
     cfg.maint_start = 1'b1;
@@ -395,11 +499,36 @@ module tb_maint_walk;
     while (!done) @(negedge clk);
 
     cycles = cycle - start_cycle;
-    $display("%0s base %0h limit %0h: %0d entries in %0d cycles, %0d stall cycles", op.name(),
-             base, limit, taken_count, cycles, stalls);
+    $display(
+        "%0s slice %0d base %0h limit %0h: %0d groups, %0d passes per index, %0d entries in %0d cycles, %0d stall cycles",
+        op.name(), slice_id, base, limit, groups, passes, taken_count, cycles, stalls);
     if (busy) fail("busy and done together");
-    if (walked != (empty ? '0 : (SLC_SET_WIDTH + 1)'(SLC_SETS))) begin
-      fail($sformatf("%0d set indices walked", walked));
+    if (walked != (SLC_SET_WIDTH + 1)'(4 * groups)) begin
+      fail($sformatf("%0d set indices walked, %0d expected", walked, 4 * groups));
+    end
+    foreach (sets[set]) begin
+      if (visited[set] != (sets[set] ? passes : 0)) begin
+        fail($sformatf(
+             "set %0d read by %0d walk passes, %0d expected",
+             set,
+             visited[set],
+             sets[set] ? passes : 0
+             ));
+      end
+      for (int half = 0; half < 2; half++) begin
+        int sf_set;
+        int sf_expected;
+        sf_set = half * SLC_SETS + set;
+        sf_expected = (sets[set] && ((halves >> half) & 1) != 0) ? 1 : 0;
+        if (sf_visited[sf_set] != sf_expected) begin
+          fail($sformatf(
+               "SF set %0d read by %0d walk passes, %0d expected",
+               sf_set,
+               sf_visited[sf_set],
+               sf_expected
+               ));
+        end
+      end
     end
     foreach (expected[line]) begin
       if (!taken.exists(line) || (taken[line] != expected[line])) begin
@@ -425,6 +554,85 @@ module tb_maint_walk;
   int seed;
   int cycles;
 
+  // An idle slice walks a group of four set indices in 14 cycles with two
+  // passes per index and in 10 with one, and ends within 100 more
+  localparam int GroupCyclesTwo = 14;
+  localparam int GroupCyclesOne = 10;
+
+  task automatic check_idle_time(input int walk_cycles);
+    int group_cycles;
+    group_cycles = (last_passes == 2) ? GroupCyclesTwo : GroupCyclesOne;
+    if ((walk_cycles < group_cycles * last_groups) ||
+        (walk_cycles > group_cycles * last_groups + 100)) begin
+      fail($sformatf(
+           "idle walk of %0d groups, %0d passes per index, took %0d cycles",
+           last_groups,
+           last_passes,
+           walk_cycles
+           ));
+    end
+  endtask
+
+  // A held group whose entry never finishes, as after a COMP_ACK that never
+  // comes, keeps the walk waiting with no pass issued until the entry goes
+  task automatic missing_ack_wait(input int wait_cycles);
+    logic [LINE_ADDR_WIDTH-1:0] line;
+    logic [SLC_SET_WIDTH-BANK_WIDTH-1:0] group;
+    fill_arrays(0);
+    line  = LINE_ADDR_WIDTH'(urand(1 << 20)) << 2;
+    group = line[SLC_SET_WIDTH-1:BANK_WIDTH];
+    foreach (visited[set]) visited[set] = 0;
+    window_forced = 1'b1;
+    @(negedge clk);
+    cfg.maint_start = 1'b1;
+    cfg.maint_op    = MAINT_CLEAN_INV;
+    cfg.maint_base  = line;
+    cfg.maint_limit = line + 4;
+    @(negedge clk);
+    cfg.maint_start = 1'b0;
+    repeat (wait_cycles) @(negedge clk);
+    if (!busy || done || (walked != 0)) begin
+      fail(
+          $sformatf(
+          "walk did not wait on the held group (busy %0d, done %0d, walked %0d)", busy, done, walked
+          ));
+    end
+    if (!hold_valid || (hold_group != group)) fail("held group released while its entry is live");
+    foreach (visited[set]) begin
+      if (visited[set] != 0) fail($sformatf("set %0d read while the held group waited", set));
+    end
+    window_forced = 1'b0;
+    while (!done) @(negedge clk);
+    if (walked != (SLC_SET_WIDTH + 1)'(4))
+      fail($sformatf("%0d set indices walked, 4 expected", walked));
+    $display("held group waited %0d cycles and the walk then finished", wait_cycles);
+  endtask
+
+  // One line, one 4 KiB page, a range across the end of the index space, a
+  // range of exactly the index space and one whose indices wrap inside a group
+  task automatic range_walks(input lhn_maint_op_e op, input bit idle);
+    logic [LINE_ADDR_WIDTH-1:0] page;
+    logic [LINE_ADDR_WIDTH-1:0] wrap;
+    int                         wrap_set;
+    page = LINE_ADDR_WIDTH'(urand(TagValues << (SLC_SET_WIDTH - 6))) << 6;
+    wrap_set = SLC_SETS - 40 + urand(30);
+    wrap = (LINE_ADDR_WIDTH'(urand(TagValues - 1)) << SLC_SET_WIDTH) + LINE_ADDR_WIDTH'(wrap_set);
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      slice_id = SLICE_ID_WIDTH'(slice);
+      fill_arrays(idle ? 0 : 20);
+      run_op(op, page + 7, page + 8, 1'b0, cycles);
+      if (idle) check_idle_time(cycles);
+      run_op(op, page, page + 64, 1'b0, cycles);
+      if (idle) check_idle_time(cycles);
+      run_op(op, wrap, wrap + 100, 1'b0, cycles);
+      if (idle) check_idle_time(cycles);
+      run_op(op, page + 3, page + 3 + LINE_ADDR_WIDTH'(SLC_SETS), 1'b0, cycles);
+      if (idle) check_idle_time(cycles);
+      run_op(op, page + 3, page + 3 + LINE_ADDR_WIDTH'(SLC_SETS - 2), 1'b0, cycles);
+      if (idle) check_idle_time(cycles);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -434,9 +642,11 @@ module tb_maint_walk;
     cycle         = 0;
     stalls        = 0;
     window_total  = 0;
+    window_forced = 1'b0;
     trk_load      = 0;
     ready_percent = 100;
     cfg           = '0;
+    slice_id      = SLICE_ID_WIDTH'(seed % NUM_SLICES);
     rst_n         = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -463,6 +673,20 @@ module tb_maint_walk;
     run_op(MAINT_FLUSH, LINE_ADDR_WIDTH'(5), LINE_ADDR_WIDTH'(2), 1'b0, cycles);
     run_op(MAINT_CLEAN, LINE_ADDR_WIDTH'(300), LINE_ADDR_WIDTH'(300), 1'b1, cycles);
     run_op(MAINT_CLEAN_INV, LINE_ADDR_WIDTH'(9), LINE_ADDR_WIDTH'(3), 1'b1, cycles);
+
+    // Ranges on an idle slice, timed, then under traffic
+    trk_load      = 0;
+    ready_percent = 100;
+    range_walks(MAINT_CLEAN, 1'b1);
+    trk_load      = 70;
+    ready_percent = 60;
+    range_walks(MAINT_CLEAN_INV, 1'b0);
+    range_walks(MAINT_CLEAN, 1'b0);
+
+    // A held group that waits far longer than any transaction
+    trk_load      = 0;
+    ready_percent = 100;
+    missing_ack_wait(20_000);
 
     $display("%0d cycles of held-set window in total", window_total);
     if (errors != 0) begin
