@@ -487,13 +487,40 @@ is lost.
 Maintenance runs on all four slices at once, each with its own walker
 (``lhn_maint_walk``) and the two maintenance entries of its tracker, so it
 never takes a general, eviction or back-invalidation entry. Each slice walks
-its 1,024 SLC set indices in 256 groups of four, one index per bank, under
-one hold per group. For index t the walker issues two walk passes, one
-reading SLC set t with SF set t and one reading SF set t + 1,024. The four
-first passes of a group go before its four second passes, so each second
-pass finds its set already out of the hazard stages and the group takes 14
-cycles on an idle slice. The pipeline gives a walk pass no table row and
-hands the corrected ways it read to the walker in P3.
+its SLC set indices in groups of four, one index per bank, under one hold
+per group. For index t the walker issues two walk passes, one reading SLC
+set t with SF set t and one reading SF set t + 1,024. The four first passes
+of a group go before its four second passes, so each second pass finds its
+set already out of the hazard stages and the group takes 14 cycles on an
+idle slice. The pipeline gives a walk pass no table row and hands the
+corrected ways it read to the walker in P3.
+
+A FLUSH walks all 256 groups from group 0. For a range the walker first
+finds the slice's first and last lines of the range, in two cycles after the
+start. Every aligned four lines hold one line of each slice, at the bank
+given by the slice number XOR the fold of the upper address bits, so the
+first line lies in the base's four lines or the next four, and the last line
+in the four lines of the limit or the four before. Two folds and a compare
+pick each of them, and no search is needed. The walk then runs from the
+first line's group to the last line's, wrapping, and ends when its count of
+walked indices reaches four times the number of groups. A slice with no line
+in the range goes straight to the drain. The edge groups are walked whole,
+so up to three indices at each end are read without a line of the range.
+
+The second passes are left out when the slice's first and last lines are
+fewer than 1,024 lines apart and agree in line address bit 10, because every
+line of the range in that slice then lies in one half of the SF. Each index
+then gets one pass, with bit 10 of its address set to that half, which reads
+SLC set t together with the SF set of that half. The group takes 10 cycles
+on an idle slice. A 4 KiB page thus costs each slice 16 groups of four
+passes, 64 walk passes, where a FLUSH costs 256 groups of eight, 2,048 walk
+passes.
+
+A held group waits for as long as an entry of the group that has looked up
+is live, with no time limit. An entry that waits for a COMP_ACK that never
+comes keeps its line, and any maintenance entry of that line would link
+behind it and wait as well, so a walk that gave up waiting could not finish
+either. The wait therefore ends only at reset.
 
 The hold stops the lookups of the group in the tracker. Entries of the group
 that have already looked up may still issue their completion passes, and
@@ -517,7 +544,7 @@ which links it as a CLEAN or CLEAN_INV entry behind any older entry of its
 line. The next group starts once the lists are empty, while the last
 entries are still running.
 
-When every index has been walked and both maintenance entries are free, the
+When every group has been walked and both maintenance entries are free, the
 walker marks the drain set of the memory interface, which holds every write
 table entry then valid (each line in the write-back buffer has one) and
 loses each entry as its B response is taken. The slice reports done when the

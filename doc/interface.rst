@@ -2150,32 +2150,64 @@ write. While BUSY is 1 the maintenance registers cannot be written (section
 START. A write of START = 1 in that time is answered with an error and sets
 REFUSED.
 
-Each slice walks its 1,024 SLC set indices in groups of four consecutive
-indices, one in each bank, starting with indices 0 to 3. For set index t it
-reads SLC set t and SF sets t and t + 1,024, and makes one maintenance
+Each slice walks its SLC set indices in groups of four consecutive indices,
+one in each bank. For set index t it reads SLC set t and those of SF sets t
+and t + 1,024 that a line of the range can occupy, and makes one maintenance
 transaction for each line found there that lies in the range. CLEAN takes
 every dirty SLC line and every SF line in state O or U. CLEAN_INV and FLUSH
 take every valid line. A line found in both the SLC and the SF gets two
-transactions, and the second finds nothing left to do. Section 8.6 gives the
-effect of the CLEAN and CLEAN_INV transactions on each line, and section 9
-their ordering against other traffic.
+transactions, and the second finds nothing left to do. Section 8.6 gives the effect of the CLEAN and CLEAN_INV
+transactions on each line, and section 9 their ordering against other
+traffic.
+
+FLUSH walks all 256 groups, starting with indices 0 to 3. CLEAN and
+CLEAN_INV walk only the groups that the slice's lines in the range can map
+to. A slice's first and last lines are the lowest and highest lines of the
+range that the slice hash maps to that slice. The slice walks from the group
+of its first line's set index to the group of its last line's, in increasing
+order and wrapping from index 1,023 to index 0. It walks all 256 groups,
+starting with the group of its first line, when the two lines are at least
+1,024 lines apart or when the last line's set index lies below the first
+line's in the same group. A slice that has no line in the range walks no
+group. For example, a range of one 4 KiB page walks 16 groups in each slice,
+and a range of one line walks one group in its own slice and none in the
+others. PROGRESS counts four set indices for each group walked, so it ends
+at four times the number of groups walked in the four slices.
+
+A slice reads both SF sets of each walked index unless its first and last
+lines are fewer than 1,024 lines apart and have the same value b of address
+bit 16. It then reads only SF set t + 1,024 × b. FLUSH always reads both.
 
 Requests to the set indices of a group wait before their lookup from the
 start of the group's walk until its sets have been read. The sets are read
 only once every request that had already looked up in the group has
 finished, so a line on its way between the SLC and a private cache is found
-where it lands. Requests to the other set indices keep flowing.
+where it lands. Requests to the other set indices keep flowing. A request
+has finished when its transaction has ended at the home (section 9), which
+for a read or an upgrade is its COMP_ACK.
 
-The walk uses two pipeline passes per set index, the four first passes of a
-group followed by its four second passes. A walk pass takes an issue cycle
+A held group waits without a time limit. When a requester never sends a
+COMP_ACK that it owes, the held group's four set indices take no lookup, the
+slice keeps SLICE_BUSY at 1, PROGRESS stops and no error is recorded, until
+reset. A bounded wait would not help, because the unacknowledged request
+still holds its line, and the maintenance transaction for that line would
+wait behind it in the same way (section 9). Every requester must therefore
+send COMP_ACK as section 5 requires.
+
+The walk uses one pipeline pass per SF set read, so two passes per set
+index walk a group as its four first passes followed by its four second
+passes. A walk pass takes an issue cycle
 that no request uses and that the pipeline's set and bank rules allow. A
 walk pass that has waited three cycles for one stops the issue of requests
 until it has gone, which takes at most three cycles. A slice therefore walks
-at most four set indices in 14 cycles, and a slice without traffic or lines
-to clean finishes a walk of all 1,024 set indices in 3,584 to 3,684 cycles.
+at most four set indices in 14 cycles, or in 10 cycles when it reads one SF
+set per index. A slice without traffic or lines to clean finishes a walk of
+G groups in C × G to C × G + 100 cycles after the start, with C = 14 for
+two SF sets per index and C = 10 for one. This is 3,584 to 3,684 cycles for
+FLUSH and 160 to 260 cycles for a 4 KiB page.
 
 A slice clears its SLICE_BUSY bit and sets its SLICE_DONE bit when it has
-walked every set index, every transaction it made has finished, and every
+walked its groups, every transaction it made has finished, and every
 memory write that was in its write-back buffer or write table at that moment
 has received its B response. ERR_STATUS.MAINT_DONE is set in the cycle in
 which DONE becomes 1.
