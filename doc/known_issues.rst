@@ -15,12 +15,13 @@ Present state
 
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
-top-level test but dt_read_once_reuse (issue 11) passes in both simulators,
-and the whole design passes ``make lint``, ``make elab``, ``make formal``
-and ``make mutants``. ``make coverage`` meets its line and branch targets,
-and the cover points that no test reaches yet are listed below. The other
-items are weaknesses found by reasoning or by the checks, unmet targets, and
-steps of the release flow that have not been run.
+top-level test passes in both simulators, except dt_read_once_reuse (issue
+11) and rand_maint in the second simulator (issue 8), and the whole design
+passes ``make lint``, ``make elab``, ``make formal`` and ``make mutants``.
+``make coverage`` meets its line and branch targets, and the cover points
+that no test reaches yet are listed below. The other items are weaknesses
+found by reasoning or by the checks, unmet targets, and steps of the release
+flow that have not been run.
 
 ==========
 Known list
@@ -92,16 +93,17 @@ each.
      - The registered fabric outputs added one cycle. It measured 8 cycles
        port to port.
    * - 8
-     - A maintenance walk visits every set index even for a small range,
-       and a held group waits without a time limit for the requests that
-       already looked up in it
-     - A requester that never sends a COMP_ACK it owes stalls the walk and
-       the lookups of that group until reset. A walk that visits only the
-       groups of its range was built and passed its own tests, but with the
-       back-invalidation change of row B1 it failed rand_maint (seed 111)
-       in the second simulator, where a walk snooped a holder that the
-       reference model no longer tracked. It was taken back and not
-       debugged.
+     - The reference model can close a back-invalidation or maintenance
+       transaction before every copy of its snoop has reached its port
+     - Such a transaction sends no answer to a requester, so the model
+       closes it as soon as the snoop answers seen complete one of its
+       possible outcomes. When a holder's pending eviction leaves two
+       outcomes open and the copy to that holder waits on its SNP ready,
+       the other holder's answer closes the transaction, and the late copy
+       is flagged as a snoop of a line in SF state I. rand_maint (seed 111)
+       fails on it in the second simulator, at cycle 11,512, where a
+       CLEAN_INV snoops ports 6 and 11 and port 11 takes its copy two
+       cycles after port 6 has answered.
    * - 9
      - Rows W3, R8, B2 and I2 assume that an O owner answers INV_DATA with
        data
