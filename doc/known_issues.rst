@@ -16,12 +16,12 @@ Present state
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test passes in both simulators, except dt_read_once_reuse (issue
-11) and rand_maint in the second simulator (issue 8), and the whole design
-passes ``make lint``, ``make elab``, ``make formal`` and ``make mutants``.
-``make coverage`` meets its line and branch targets, and the cover points
-that no test reaches yet are listed below. The other items are weaknesses
-found by reasoning or by the checks, unmet targets, and steps of the release
-flow that have not been run.
+11) and rand_maint (issue 8), and the whole design passes ``make lint``,
+``make elab``, ``make formal`` and ``make mutants``. ``make coverage`` meets
+its line and branch targets, and the cover points that no test reaches yet
+are listed below. The other items are weaknesses found by reasoning or by
+the checks, unmet targets, and steps of the release flow that have not been
+run.
 
 ==========
 Known list
@@ -100,10 +100,11 @@ each.
        possible outcomes. When a holder's pending eviction leaves two
        outcomes open and the copy to that holder waits on its SNP ready,
        the other holder's answer closes the transaction, and the late copy
-       is flagged as a snoop of a line in SF state I. rand_maint (seed 111)
-       fails on it in the second simulator, at cycle 11,512, where a
-       CLEAN_INV snoops ports 6 and 11 and port 11 takes its copy two
-       cycles after port 6 has answered.
+       is flagged as a snoop of a line in SF state I. rand_maint fails on
+       it at its listed seed (111) in both simulators, at cycle 11,512,
+       where a CLEAN_INV snoops ports 6 and 11 and port 11 takes its copy
+       two cycles after port 6 has answered. The CLEAN_INV was linked ahead
+       of port 11's EVICT, so the snoop is correct.
    * - 9
      - Rows W3, R8, B2 and I2 assume that an O owner answers INV_DATA with
        data
