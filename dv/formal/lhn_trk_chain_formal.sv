@@ -54,7 +54,7 @@ module lhn_trk_chain_formal
     input logic                                    event_da_space
 );
 
-  // Entry numbers of the cut, the last one in the back-invalidation pool
+  // Entry numbers of the cut, slot BINV_AT in the back-invalidation pool
   function automatic int unsigned slot_entry(input int unsigned slot);
     return (slot == BINV_AT) ? BINV_FIRST : slot;
   endfunction

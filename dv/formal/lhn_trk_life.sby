@@ -13,7 +13,7 @@ abc pdr
 read_slang -D FORMAL --top lhn_trk_chain_formal lhn_pkg.sv lhn_trk_pkg.sv lhn_skid.sv lhn_trk_alloc.sv lhn_trk_entry.sv lhn_trk_chain_chk.sv lhn_trk_chain_formal.sv
 setundef -anyseq
 prep -top lhn_trk_chain_formal
-# The chain order is proved by lhn_trk_chain
+# The chain order is proved by lhn_trk_chain and lhn_trk_chain_claim
 chformal -remove c:*a_chain_order c:*a_one_active_per_line
 
 [files]
