@@ -82,20 +82,26 @@ each.
        cores. Two rounds of build and run changes were made, and the miss
        stands.
    * - 5
-     - The formal jobs leave out the REQ switch, the snoop multicast, the
-       retried-line buckets, the tracker's line chains and entry lifetimes,
-       and the I/O write unit's same-ID order
+     - The formal jobs leave out the REQ switch, the snoop multicast and the
+       I/O write unit's same-ID order, and prove the tracker's line chains
+       at 2 entries only
      - The REQ switch and the snoop multicast take their port count from
        the package and have no job. The buckets' job was not decided by the
        pdr engine within 30 minutes and runs outside CI as a bounded check
-       of 7 cycles from reset. The tracker and the I/O write unit have
-       no parameter for their sizes, so the arrival order of a line's chain,
-       one active entry per line, one free per allocation and the same-ID
-       write order are checked in simulation only, by the tracker's and the
-       I/O write unit's bound checkers. The snoop job proves the answer
-       collection at 2 entries and leaves the count of data beats free. The
-       decision job assumes that the SF entries read keep the ownership
-       rules, which it proves for every entry written. The issue job uses
+       of 7 cycles from reset. The arrival order of a line's chain and one
+       active entry per line are proved at 2 entries (two requests, or a
+       request and a claim). At 3 entries the pdr engine did not decide
+       them within 6 minutes, and they run outside CI as a bounded check of
+       12 cycles from reset. The chain harness makes no grants and sends no
+       maintenance requests, so resends, parked entries and maintenance
+       links are checked in simulation only, by the tracker's bound
+       checkers. One free per allocation is proved in CI at 3 entries. The
+       I/O write unit has no parameter for its size, and its same-ID write
+       order is checked in simulation only, by its bound checker. The snoop
+       job proves the answer collection at 2 entries and leaves the count
+       of data beats free. The decision job assumes that the SF entries
+       read keep the ownership rules, which it proves for every entry
+       written. The issue job uses
        the low three set bits, and the walk inputs of its harness are left
        free.
    * - 6

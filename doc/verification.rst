@@ -736,7 +736,9 @@ formal``. That run had two jobs at once on a machine shared with other
 work, and took 19 minutes 14 seconds of wall-clock time and 4 minutes 58
 seconds of CPU time in all, so on 2 free cores it needs about 2.5 minutes.
 An earlier run of the first eight jobs on one free core took 2 minutes 8
-seconds. The times vary by about a third from run to run.
+seconds. The three tracker jobs from lhn_trk_chain on were added later and
+timed in a run of their own, two at a time, which took 51 seconds of
+wall-clock time. The times vary by about a third from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -827,6 +829,29 @@ seconds. The times vary by about a third from run to run.
        slot requests), so the rule holds for any such pick.
      - abc pdr, unbounded
      - proved in 4 s
+   * - lhn_trk_chain
+     - The allocator with 2 of 64 entries in use (general entries 0 and 1),
+       lines of 1 bit
+     - An entry leads or leaves its line's chain only when no entry linked
+       earlier on the line remains, so requests to one line leave the chain
+       in arrival order, and no two entries of one line are active (in a
+       pass or looked up) at once.
+     - abc pdr, unbounded
+     - proved in 9 s
+   * - lhn_trk_chain_claim
+     - As lhn_trk_chain, with general entry 0 and back-invalidation entry 58
+     - The same rules with claims, which go behind the entries of their
+       line that have looked up and ahead of the rest.
+     - abc pdr, unbounded
+     - proved in 9 s
+   * - lhn_trk_life
+     - The allocator with 3 of 64 entries in use (entries 0 and 1 and
+       back-invalidation entry 58), lines of 1 bit
+     - An entry is taken only after the release of its last allocation, and
+       it is busy exactly from its take to its release, so every entry
+       allocated is freed once.
+     - abc pdr, unbounded
+     - proved in 8 s
    * - lhn_pipe_decide
      - The P3 decision as shipped (16 SF ways, 16 requesters), lookup and
        completion passes
@@ -877,11 +902,31 @@ reset), which passed in 5 minutes 2 seconds (104 s of process time) on
 the shared machine. That depth is too short to fill a bucket. Both checks also run in simulation in the tracker's bound
 checker.
 
-The tracker's line chains
-(arrival order, one active entry per line, one free per allocation) and the
-I/O write unit's same-ID order have no job either, because neither unit has
-a size parameter, and they are checked in simulation by their bound
-checkers. The issue job checks the issue unit against the pipeline's
+The I/O write unit's same-ID order has no job, because the unit has no
+size parameter, and it is checked in simulation by its bound checker.
+
+The tracker's chain and lifetime jobs share one harness,
+``lhn_trk_chain_formal``, and the checker ``lhn_trk_chain_chk``, which is
+bound to the allocator at 64 entries in simulation and placed in the
+harness at the job's size. The harness holds the shipped allocator and two
+or three shipped entries, and the other entries stay busy on a line that no
+request uses, so neither unit needed a size parameter. The tracker's frees and wake-ups are repeated in the harness.
+Passes go only to chain heads that no claim holds back, as the issue stage
+picks them, results come only for entries in a pass, and the completion
+events are free. No request is a resend, because the harness makes no
+grants, and no maintenance request arrives. The checker keeps a reference
+order per line: a request goes behind every entry linked on its line, and
+a claim goes behind the entries that have looked up and ahead of the rest.
+The pdr engine did not decide the chain order at 3 entries (two general
+entries and a claim) within 6 minutes of wall-clock time on the shared
+machine, where it was stopped, so the two jobs of 2 entries above are the
+proof, and the 3-entry case has a job outside ``make formal``, ``dv/formal/bounded/lhn_trk_chain_mixed.sby``. It
+checks all four of the checker's properties with smtbmc and yices to depth
+12 (the first 12 cycles from reset), which passed in 2 minutes 17 seconds
+(37 s of process time) on the shared machine. The planted faults below
+failed within 7 cycles of reset at 3 entries.
+
+The issue job checks the issue unit against the pipeline's
 stages as the design describes them, while ``a_pass_clear`` in the
 tracker's checker compares each pass with the pipeline's own busy report in
 simulation. Walk passes of the maintenance engine are outside both.
@@ -916,6 +961,16 @@ the outbound switch's bound of 3 cycles is not reached. The queue fault and
 the grant turn fault were also run in the fabric and tracker unit
 testbenches in the second simulator, where the new assertions fired in both
 their immediate and concurrent forms.
+
+The chain job failed with a request linked as the head behind a live tail
+(``a_chain_order``) and with an entry that keeps its looked-up flag after
+its release (``a_one_active_per_line``). The claim job failed with a claim
+linked ahead of a head that has looked up (both properties). The lifetime
+job failed with a releasing entry treated as free (``a_take_once``) and
+with a released entry that stays busy (``a_free_once``). The first fault
+was also run in the tracker's unit testbench in the second simulator, where
+tracker_chain and tracker_claim failed on ``a_chain_order`` in both its
+immediate and concurrent forms.
 
 In the grant and issue jobs a failed proof ends as ERROR rather than FAIL,
 because the conversion of the pdr engine's counterexample into a trace
