@@ -12,6 +12,7 @@ cd "$root" || exit 1
 top=${TOP:-lhn_top}
 params=${PARAMS:-}
 threads=${SYNTH_THREADS:-2}
+stages=${SYNTH_STAGES:-}
 time_limit=${SYNTH_TIME_LIMIT:-5400}
 sdc=syn/lhn.sdc
 out=build/synth/$top
@@ -137,6 +138,13 @@ done
 rm -rf "$out"
 mkdir -p "$out"
 
+# Sources as read, for the equivalence reference
+{
+  for item in "${defines[@]}"; do echo "+define+$item"; done
+  for item in "${includes[@]}"; do echo "+incdir+$item"; done
+  printf '%s\n' "${sources[@]}"
+} >"$out/sources.f"
+
 read_options=(-top "$top" -ignore_assertions)
 for item in "${defines[@]}"; do read_options+=(-define "$item"); done
 for item in "${includes[@]}"; do read_options+=(-include "$item"); done
@@ -154,7 +162,7 @@ for item in $params; do read_options+=(-parameter "$item"); done
   echo "set_reset_inputs rst_n"
   echo "read_rtl ${read_options[*]} {${sources[*]}}"
   echo "read_sdc {$sdc}"
-  echo "synthesize"
+  echo "synthesize${stages:+ -stages {$out/stages}}"
   echo "report_results > {$out/results.rpt}"
   echo "report_estimate -path_count 4 > {$out/estimate.rpt}"
   echo "report_checks -path_count 1 > {$out/worst_path.rpt}"

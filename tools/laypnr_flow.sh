@@ -1,123 +1,106 @@
 #!/usr/bin/env bash
 # -----------------------------------------------------------------------------
 # laypnr_flow.sh
-# Synthesis and layout of one unit in the flow scripts
+# Synthesis, layout and equivalence of the units
 # -----------------------------------------------------------------------------
 
 set -uo pipefail
 
-root=$(cd "$(dirname "$0")/.." && pwd)
+root=$(cd "$(dirname "$0")/.." && pwd -P)
 cd "$root" || exit 1
 
-top=${TOP:-}
 time_limit=${PNR_TIME_LIMIT:-7200}
+jobs=${PNR_JOBS:-1}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
-work=$root/build/pnr/$top
 config=$root/syn/config.mk
 
-fail() {
-  echo "pnr $top: FAILED, $*" >&2
-  [[ -d $work ]] && echo "FAILED, $*" >>"$work/summary.txt"
-  exit 1
-}
-
-[[ -n $top ]] || { echo "pnr: name one unit, as in make pnr TOP=lhn_age_arb" >&2; exit 1; }
-[[ -f $flow_home/Makefile ]] || fail "no flow scripts in $flow_home"
-laypnr_exe=$(command -v laypnr) || fail "laypnr is not on PATH"
-[[ -f $config ]] || fail "missing $config"
-
 # -----------------------------------------------------------------------------
-# Synthesis
+# Units
 # -----------------------------------------------------------------------------
 
-TOP=$top "$root/tools/gatesyn_synth.sh" || fail "synthesis failed"
-netlist=$root/build/synth/$top/$top.v
-
-# -----------------------------------------------------------------------------
-# Layout
-# -----------------------------------------------------------------------------
-
-rm -rf "$work"
-mkdir -p "$work"
-results=$work/results/asap7/$top/base
-logs=$work/logs/asap7/$top/base
-
-# The netlist stands in for the flow's own synthesis, which -o keeps from running
-mkdir -p "$results"
-cp "$netlist" "$results/1_2_yosys.v"
-cp "$root/syn/lhn.sdc" "$results/1_2_yosys.sdc"
-
-flow_args=(
-  -f "$flow_home/Makefile"
-  DESIGN_CONFIG="$config"
-  DESIGN_NAME="$top"
-  WORK_HOME="$work"
-  OPENROAD_EXE="$laypnr_exe"
-  -o "$results/1_2_yosys.v"
-  -o "$results/1_2_yosys.sdc"
-)
-
-echo "pnr $top: flow in $work"
-start=$SECONDS
-timeout "$time_limit" make "${flow_args[@]}" finish >"$work/flow.log" 2>&1
-status=$?
-elapsed=$((SECONDS - start))
-[[ $status -eq 124 ]] && fail "timed out after $time_limit s, see $work/flow.log"
-if [[ $status -ne 0 ]]; then
-  tail -n 30 "$work/flow.log" >&2
-  fail "the flow exited with $status, see $work/flow.log"
+# TOP=all takes the list LHN_UNITS of the layout settings
+units=${TOP:-}
+if [[ $units == all ]]; then
+  units=$(make -s -f "$config" --eval 'print-units: ; @echo $(LHN_UNITS)' print-units) ||
+    { echo "pnr: cannot read LHN_UNITS from $config" >&2; exit 1; }
 fi
+[[ -n $units ]] || { echo "pnr: name the units, as in make pnr TOP=lhn_atomic, or TOP=all" >&2; exit 1; }
 
 # -----------------------------------------------------------------------------
-# Sign-off figures
+# One unit
 # -----------------------------------------------------------------------------
 
-[[ -f $results/6_final.odb && -f $results/6_final.def ]] || fail "no final layout"
-[[ -f $results/6_final.gds ]] || fail "no GDS"
+run_unit() {
+  local top=$1
+  local work=$root/build/pnr/$top
+  local results=$work/results/asap7/$top/base
+  local logs=$work/logs/asap7/$top/base
+  local laypnr_exe status start elapsed
 
-# Router violations at the end of detailed routing
-route_log=$logs/5_2_route.log
-[[ -f $route_log ]] || fail "missing $route_log"
-drc_count=$(sed -nE 's/.*Number of violations = ([0-9]+).*/\1/p' "$route_log" | tail -n 1)
-[[ -n $drc_count ]] || fail "no violation count in $route_log"
+  fail() {
+    echo "pnr $top: FAILED, $*" >&2
+    [[ -d $work ]] && echo "FAILED, $*" >>"$work/summary.txt"
+    return 1
+  }
 
-# Timing at each corner on the extracted final layout, in the flow's environment
-timing_log=$logs/signoff_timing.log
-timeout 1800 make "${flow_args[@]}" RUN_SCRIPT="$root/syn/signoff_timing.tcl" \
-  RUN_LOG_NAME_STEM=signoff_timing run >"$work/signoff.log" 2>&1 ||
-  fail "sign-off timing did not run, see $work/signoff.log"
-[[ -f $timing_log ]] || fail "missing $timing_log"
+  [[ -f $flow_home/Makefile ]] || { fail "no flow scripts in $flow_home"; return 1; }
+  laypnr_exe=$(command -v laypnr) || { fail "laypnr is not on PATH"; return 1; }
 
-value() {
-  sed -n "s/^signoff $1 //p" "$timing_log" | tail -n 1
+  # Synthesis, with the stages that guide the equivalence check
+  SYNTH_STAGES=1 TOP=$top "$root/tools/gatesyn_synth.sh" >/dev/null ||
+    { fail "synthesis failed, see build/synth/$top/summary.txt"; return 1; }
+
+  rm -rf "$work"
+  mkdir -p "$results"
+  {
+    git -C "$root" rev-parse --short=7 HEAD
+    [[ -n $(git -C "$root" status --porcelain -- rtl) ]] && echo "with uncommitted RTL"
+  } | paste -sd' ' - >"$work/rtl_commit.txt"
+
+  # The netlist stands in for the flow's own synthesis, which -o keeps from running
+  cp "$root/build/synth/$top/$top.v" "$results/1_2_yosys.v"
+  cp "$root/syn/lhn.sdc" "$results/1_2_yosys.sdc"
+  local flow_args=(
+    -f "$flow_home/Makefile"
+    DESIGN_CONFIG="$config"
+    DESIGN_NAME="$top"
+    WORK_HOME="$work"
+    OPENROAD_EXE="$laypnr_exe"
+    -o "$results/1_2_yosys.v"
+    -o "$results/1_2_yosys.sdc"
+  )
+
+  echo "pnr $top: flow in $work"
+  start=$SECONDS
+  timeout "$time_limit" make "${flow_args[@]}" finish >"$work/flow.log" 2>&1
+  status=$?
+  elapsed=$((SECONDS - start))
+  echo "flow time (s) $elapsed" >"$work/flow_time.txt"
+  [[ $status -eq 124 ]] && { fail "timed out after $time_limit s, see $work/flow.log"; return 1; }
+  [[ $status -eq 0 ]] || { fail "the flow exited with $status, see $work/flow.log"; return 1; }
+  [[ -f $results/6_final.odb && -f $results/6_final.v ]] || { fail "no final layout"; return 1; }
+
+  # Timing at each corner on the extracted final layout, in the flow's environment
+  timeout 1800 make "${flow_args[@]}" RUN_SCRIPT="$root/syn/signoff_timing.tcl" \
+    RUN_LOG_NAME_STEM=signoff_timing run >"$work/signoff.log" 2>&1 ||
+    { fail "sign-off timing did not run, see $work/signoff.log"; return 1; }
+
+  TOP=$top "$root/tools/eqcheck_unit.sh" >"$work/eq.log" 2>&1
+  python3 "$root/syn/pnr_table.py" "$top" >"$work/summary.txt" 2>&1
+  status=$?
+  cat "$work/summary.txt"
+  return $status
 }
-unrouted=$(value unrouted)
-for corner in WC BC; do
-  for kind in setup_wns setup_tns hold_wns hold_tns; do
-    name=${corner}_$kind
-    printf -v "$name" '%s' "$(value "$corner $kind")"
-    [[ -n ${!name} ]] || fail "no $corner $kind in $timing_log"
-  done
-done
-[[ -n $unrouted ]] || fail "no routing check in $timing_log"
 
-verdict=pass
-[[ $drc_count -ne 0 || $unrouted -ne 0 ]] && verdict=FAIL
-for name in WC_setup_wns WC_hold_wns BC_setup_wns BC_hold_wns; do
-  awk -v s="${!name}" 'BEGIN { exit !(s + 0 < 0) }' && verdict=FAIL
-done
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
 
-{
-  printf '%-24s %s\n' top "$top"
-  printf '%-24s %s\n' 'router violations' "$drc_count"
-  printf '%-24s %s\n' 'unrouted nets' "$unrouted"
-  printf '%-24s %s\n' 'WC setup WNS/TNS (ps)' "$WC_setup_wns / $WC_setup_tns"
-  printf '%-24s %s\n' 'WC hold WNS/TNS (ps)' "$WC_hold_wns / $WC_hold_tns"
-  printf '%-24s %s\n' 'BC setup WNS/TNS (ps)' "$BC_setup_wns / $BC_setup_tns"
-  printf '%-24s %s\n' 'BC hold WNS/TNS (ps)' "$BC_hold_wns / $BC_hold_tns"
-  printf '%-24s %s\n' 'flow time (s)' "$elapsed"
-  printf '%-24s %s\n' result "$verdict"
-} >"$work/summary.txt"
-cat "$work/summary.txt"
+export -f run_unit
+export root time_limit flow_home config
+status=0
+printf '%s\n' $units | xargs -P "$jobs" -I {} bash -c 'run_unit "$1"' _ {} || status=1
 
-[[ $verdict == pass ]]
+# One table of every unit run
+python3 "$root/syn/pnr_table.py" $units || status=1
+exit $status
