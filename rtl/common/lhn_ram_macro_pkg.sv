@@ -86,6 +86,19 @@ package lhn_ram_macro_pkg;
     return best;
   endfunction
 
+  // Words kept side by side in one macro row, a power of two
+  function automatic int rf_fold(input int width, input int depth, input int macro_width);
+    int fold;
+    fold = 1;
+    for (int step = 0; step < 6; step++) begin
+      if (((width * fold * 2) <= macro_width) && ((fold * 2) <= depth)) begin
+        fold = fold * 2;
+      end
+    end
+    return fold;
+  endfunction
+
+  // Narrow arrays are folded first, so that no macro is left mostly empty
   function automatic int select_1r1w(input int width, input int depth);
     longint best_area;
     int     best_count;
@@ -95,8 +108,10 @@ package lhn_ram_macro_pkg;
     best_count = 0;
     for (int index = 0; index < RfCount; index++) begin
       int     count;
+      int     fold;
       longint area;
-      count = tile_count(width, depth, RfWidth[index], RfDepth[index]);
+      fold  = rf_fold(width, depth, RfWidth[index]);
+      count = tile_count(width * fold, (depth + fold - 1) / fold, RfWidth[index], RfDepth[index]);
       area  = longint'(count) * longint'(RfArea[index]);
       if ((area < best_area) || ((area == best_area) && (count < best_count))) begin
         best       = index;

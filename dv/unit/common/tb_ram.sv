@@ -7,7 +7,7 @@ module tb_ram;
 
   localparam int WatchdogCycles = 20000;
   localparam int SpCount = 4;
-  localparam int RfCount = 3;
+  localparam int RfCount = 4;
 
   logic               clk;
   int                 seed;
@@ -49,11 +49,11 @@ module tb_ram;
     );
   end
 
-  // A flop array, a line buffer shaped array and an odd depth
+  // A flop array, a line buffer shaped array, an odd depth and a folded narrow array
   for (genvar index = 0; index < RfCount; index++) begin : g_rf
-    localparam int Widths[RfCount] = '{16, 512, 100};
-    localparam int Depths[RfCount] = '{32, 64, 200};
-    localparam int Masks[RfCount] = '{2, 8, 1};
+    localparam int Widths[RfCount] = '{16, 512, 100, 11};
+    localparam int Depths[RfCount] = '{32, 64, 200, 1088};
+    localparam int Masks[RfCount] = '{2, 8, 1, 1};
 
     tb_ram_1r1w_harness #(
         .WIDTH      (Widths[index]),
@@ -90,7 +90,11 @@ module tb_ram;
             512, 64
         ) != lhn_ram_macro_pkg::Rf64x64) || (lhn_ram_macro_pkg::select_1r1w(
             100, 200
-        ) != lhn_ram_macro_pkg::Rf128x64)) begin
+        ) != lhn_ram_macro_pkg::Rf128x64) || (lhn_ram_macro_pkg::select_1r1w(
+            11, 1088
+        ) != lhn_ram_macro_pkg::Rf128x64) || (lhn_ram_macro_pkg::rf_fold(
+            11, 1088, lhn_ram_macro_pkg::RfWidth[lhn_ram_macro_pkg::Rf128x64]
+        ) != 4)) begin
       total_errors++;
       $error("macro selection differs from the expected choices");
     end
