@@ -46,16 +46,16 @@ run_unit() {
   [[ -f $flow_home/Makefile ]] || { fail "no flow scripts in $flow_home"; return 1; }
   laypnr_exe=$(command -v laypnr) || { fail "laypnr is not on PATH"; return 1; }
 
-  # Synthesis, with the stages that guide the equivalence check
-  SYNTH_STAGES=1 TOP=$top "$root/tools/gatesyn_synth.sh" >/dev/null ||
-    { fail "synthesis failed, see build/synth/$top/summary.txt"; return 1; }
-
   rm -rf "$work"
   mkdir -p "$results"
   {
     git -C "$root" rev-parse --short=7 HEAD
     [[ -n $(git -C "$root" status --porcelain -- rtl) ]] && echo "with uncommitted RTL"
   } | paste -sd' ' - >"$work/rtl_commit.txt"
+
+  # Synthesis, with the stages that guide the equivalence check
+  SYNTH_STAGES=1 TOP=$top "$root/tools/gatesyn_synth.sh" >/dev/null ||
+    { fail "synthesis failed, see build/synth/$top/summary.txt"; return 1; }
 
   # The netlist stands in for the flow's own synthesis, which -o keeps from running
   cp "$root/build/synth/$top/$top.v" "$results/1_2_yosys.v"
