@@ -6,6 +6,14 @@
 repo_root := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # -----------------------------------------------------------------------------
+# Units
+# -----------------------------------------------------------------------------
+
+# Laid out by make pnr TOP=all, smallest first
+LHN_UNITS = lhn_atomic lhn_snoop lhn_req_port lhn_cfg_ras lhn_maint_walk \
+            lhn_io_port lhn_slc_data lhn_mem_if lhn_pipe lhn_tracker lhn_fabric
+
+# -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
 
@@ -44,8 +52,17 @@ export GDS_ALLOW_EMPTY     = fake.*
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
+# The tracker's register files stand in a column at each side of a tall core,
+# with their pin edges toward the logic
+ifeq ($(DESIGN_NAME),lhn_tracker)
+export MACRO_PLACEMENT_TCL = $(repo_root)/syn/macro_columns.tcl
+export MACRO_COLUMN_GAP    = 2
+export CORE_UTILIZATION    = 40
+export CORE_ASPECT_RATIO   = 2
+endif
+
 export CORE_UTILIZATION   ?= 45
-export CORE_ASPECT_RATIO   = 1
+export CORE_ASPECT_RATIO  ?= 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY      ?= 0.60
 
@@ -53,5 +70,5 @@ export PLACE_DENSITY      ?= 0.60
 # Run
 # -----------------------------------------------------------------------------
 
-# The machine is shared, so each step takes two threads
-export NUM_CORES           = 2
+# The machine is shared, so each step takes three threads
+export NUM_CORES           = 3

@@ -53,3 +53,14 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts "signoff unrouted $unrouted"
+
+# Logic cells and macros, without fill, tap and decap cells
+set cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  set physical [expr {[$master isFiller] || [string match CORE_WELLTAP [$master getType]]}]
+  if {!$physical && ![regexp {^(TAPCELL|DECAP|FILLER)} [$master getName]]} {
+    incr cells
+  }
+}
+puts "signoff cells $cells"
