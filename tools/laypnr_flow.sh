@@ -49,12 +49,16 @@ run_unit() {
   rm -rf "$work"
   mkdir -p "$results"
   {
-    git -C "$root" rev-parse --short=7 HEAD
+    git -C "$root" log -1 --format=%h -- rtl
     [[ -n $(git -C "$root" status --porcelain -- rtl) ]] && echo "with uncommitted RTL"
   } | paste -sd' ' - >"$work/rtl_commit.txt"
 
-  # Synthesis, with the stages that guide the equivalence check
-  SYNTH_STAGES=1 TOP=$top "$root/tools/gatesyn_synth.sh" >/dev/null ||
+  # Synthesis, with the stages that guide the equivalence check, and the unit's
+  # file lists where the layout settings give them
+  local list
+  list=$(make -s -f "$config" --eval "print-list: ; @echo \$(LHN_LIST_$top)" print-list) ||
+    { fail "cannot read LHN_LIST_$top from $config"; return 1; }
+  SYNTH_STAGES=1 TOP=$top LIST=$list "$root/tools/gatesyn_synth.sh" >/dev/null ||
     { fail "synthesis failed, see build/synth/$top/summary.txt"; return 1; }
 
   # The netlist stands in for the flow's own synthesis, which -o keeps from running
