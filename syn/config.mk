@@ -13,6 +13,9 @@ repo_root := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 LHN_UNITS = lhn_atomic lhn_snoop lhn_req_port lhn_cfg_ras lhn_maint_walk \
             lhn_io_port lhn_slc_data lhn_mem_if lhn_pipe lhn_tracker lhn_fabric
 
+# File lists of a unit whose own list lacks a module it instantiates
+LHN_LIST_lhn_io_port = rtl/port/port.f+rtl/io/io.f
+
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
@@ -59,6 +62,11 @@ export MACRO_PLACEMENT_TCL = $(repo_root)/syn/macro_columns.tcl
 export MACRO_COLUMN_GAP    = 2
 export CORE_UTILIZATION    = 40
 export CORE_ASPECT_RATIO   = 2
+endif
+
+# The register block has more ports than every second track of its edge holds
+ifeq ($(DESIGN_NAME),lhn_cfg_ras)
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif
 
 export CORE_UTILIZATION   ?= 45

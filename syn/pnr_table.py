@@ -30,8 +30,9 @@ COLUMNS = (
     ("BC setup", 14),
     ("BC hold", 14),
     ("DRC", 6),
-    ("Open", 5),
+    ("Unrouted", 8),
     ("Equivalence", 14),
+    ("RTL", 7),
 )
 
 
@@ -111,6 +112,7 @@ def row_cells(figures):
         f"{figures['drc']:,}",
         str(figures["unrouted"]),
         figures["equivalence"],
+        figures["commit"],
     ]
 
 
@@ -145,7 +147,6 @@ def main():
 
     status = 0
     rows = []
-    commits = set()
     for unit in args.units:
         try:
             figures = unit_figures(unit)
@@ -154,7 +155,6 @@ def main():
             rows.append(row_cells({"unit": unit, "error": True}))
             status = 1
             continue
-        commits.add(figures["commit"])
         rows.append(row_cells(figures))
         if not passes(figures):
             print(f"{unit}: misses a target", file=sys.stderr)
@@ -162,7 +162,6 @@ def main():
 
     text = table(rows)
     print(text)
-    print(f"RTL commit: {', '.join(sorted(commits)) or 'none'}")
     if args.update:
         try:
             update_readme(text)
