@@ -68,6 +68,11 @@ gatesyn ref --top "$top" "${lib_args[@]}" --ignore-assertions \
 boxes=$work/in/ref.v.boxes
 [[ -f $boxes ]] || : >"$boxes"
 
+# Where the reference holds x (a read past the end of an array, say), the
+# netlist may take any value there, as synthesis did
+golden_x=free
+grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/findings.txt" && golden_x=dont_care
+
 # Fill, tap and decap cells have no logic
 ignored=$(grep -ho '^\s*\(TAPCELL\|FILLER\|DECAP\)[A-Za-z0-9_]*' "$work/in/net.v" | tr -d ' ' | sort -u |
   paste -sd, -)
@@ -85,7 +90,7 @@ quoted_libs=$(printf "'%s', " "${cell_libs[@]}" "${macro_libs[@]}")
   echo "verilog_design2_top: '$top'"
   echo "liberty_files: [${quoted_libs%, }]"
   echo "mode: replace"
-  echo "golden_x: free"
+  echo "golden_x: $golden_x"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   echo "hints: ['in/stages']"
@@ -107,7 +112,7 @@ status=$?
 elapsed=$((SECONDS - start))
 
 case $status in
-  0) verdict=equivalent ;;
+  0) verdict=equivalent; [[ $golden_x == dont_care ]] && verdict="equivalent, x don't care" ;;
   1) verdict="NOT equivalent" ;;
   2) verdict="no answer" ;;
   124) verdict="timed out" ;;
