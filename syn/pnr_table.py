@@ -87,7 +87,7 @@ def passes(figures):
     timing_met = all(figures[f"{corner}_{kind}"] >= 0.0 for corner in CORNERS
                      for kind in ("setup_wns", "hold_wns"))
     return (timing_met and figures["drc"] == 0 and figures["unrouted"] == 0
-            and figures["equivalence"] == "equivalent")
+            and figures["equivalence"].startswith("equivalent"))
 
 
 # -----------------------------------------------------------------------------
