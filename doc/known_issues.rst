@@ -51,9 +51,15 @@ each.
    * - 2
      - The tracker alone does not route
      - ``make pnr TOP=lhn_tracker`` ended with 1,988 router DRC violations
-       in the channels between its 28 register-file macros. Not run again,
-       and ``make pnr`` has not been run on any other unit since the RTL
-       changes of the last timing fixes.
+       with the macro placer's placement of 29 register files, and with 871
+       with a 6 um halo. With the retry queues folded into 17 register
+       files in two columns at the core edges, global routing left 70.5 ps
+       of setup slack at WC and detailed routing 1,528 violations before
+       its fifth pass, when it was stopped. Of the 2,383 after its fourth
+       pass, 1,257 are fixed-shape spacing on M4 at the pin edge of the
+       right column (R0), where the pins sit at another offset to the
+       tracks than in the left column (MY), which has 3. Measured on the
+       RTL of ``f2ad77b``.
    * - 3
      - Six cover points of the test plan are not reached by any test
      - c_write_table_full, c_wbb_full and c_pool_binv_full are aimed at by
@@ -156,3 +162,10 @@ each.
        the captures, counters and interrupt, but the plan's sweeps over
        every array and slice mask, the ARM self-clear and every interrupt
        enable are not run.
+   * - 17
+     - Five units have no routed layout and the I/O port no proof
+     - ``lhn_cfg_ras``, ``lhn_slc_data``, ``lhn_pipe`` and ``lhn_fabric``
+       have not been laid out yet, beside the tracker (item 2). The routed I/O port meets timing with no
+       router violation, but its proof ends without an answer, because
+       synthesis drops an unread 64x64 macro of the splitter's descriptor
+       queue that the RTL reference keeps.
