@@ -163,9 +163,9 @@ each.
        every array and slice mask, the ARM self-clear and every interrupt
        enable are not run.
    * - 17
-     - Five units have no routed layout and the I/O port no proof
-     - ``lhn_cfg_ras``, ``lhn_slc_data``, ``lhn_pipe`` and ``lhn_fabric``
-       have not been laid out yet, beside the tracker (item 2). The routed I/O port meets timing with no
+     - Four units have no routed layout and the I/O port no proof
+     - ``lhn_slc_data``, ``lhn_pipe`` and ``lhn_fabric`` have not been laid
+       out yet, beside the tracker (item 2). The routed I/O port meets timing with no
        router violation, but its proof ends without an answer, because
        synthesis drops an unread 64x64 macro of the splitter's descriptor
        queue that the RTL reference keeps.
