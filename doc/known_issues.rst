@@ -167,8 +167,8 @@ each.
        SLC data array misses the clock
      - ``lhn_pipe`` and ``lhn_fabric`` have not been laid out yet, beside
        the tracker (item 2). ``lhn_slc_data`` routes clean and is proved
-       but misses 480 MHz by 2,925 ps at WC and 713 ps at BC on a path
-       into a macro's write data pin, after one run. The routed I/O port meets timing with no
+       but misses 480 MHz by 2,925 ps at WC and 713 ps at BC, worst on the
+       recovery of ``rst_n`` at its FIFO pointers, after one run. The routed I/O port meets timing with no
        router violation, but its proof ends without an answer, because
        synthesis drops an unread 64x64 macro of the splitter's descriptor
        queue that the RTL reference keeps.
