@@ -6,6 +6,17 @@
 repo_root := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # -----------------------------------------------------------------------------
+# Units
+# -----------------------------------------------------------------------------
+
+# Laid out by make pnr TOP=all, smallest first
+LHN_UNITS = lhn_atomic lhn_snoop lhn_req_port lhn_cfg_ras lhn_maint_walk \
+            lhn_io_port lhn_slc_data lhn_mem_if lhn_pipe lhn_tracker lhn_fabric
+
+# File lists of a unit whose own list lacks a module it instantiates
+LHN_LIST_lhn_io_port = rtl/port/port.f+rtl/io/io.f
+
+# -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
 
@@ -44,8 +55,22 @@ export GDS_ALLOW_EMPTY     = fake.*
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
+# The tracker's register files stand in a column at each side of a tall core,
+# with their pin edges toward the logic
+ifeq ($(DESIGN_NAME),lhn_tracker)
+export MACRO_PLACEMENT_TCL = $(repo_root)/syn/macro_columns.tcl
+export MACRO_COLUMN_GAP    = 2
+export CORE_UTILIZATION    = 40
+export CORE_ASPECT_RATIO   = 2
+endif
+
+# The register block has more ports than every second track of its edge holds
+ifeq ($(DESIGN_NAME),lhn_cfg_ras)
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+endif
+
 export CORE_UTILIZATION   ?= 45
-export CORE_ASPECT_RATIO   = 1
+export CORE_ASPECT_RATIO  ?= 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY      ?= 0.60
 
@@ -53,5 +78,5 @@ export PLACE_DENSITY      ?= 0.60
 # Run
 # -----------------------------------------------------------------------------
 
-# The machine is shared, so each step takes two threads
-export NUM_CORES           = 2
+# The machine is shared, so each step takes three threads
+export NUM_CORES           = 3
