@@ -328,9 +328,7 @@ module lhn_mem_if_chk
   else $error("lhn_mem_if read done for idle entry %0d", mem_trk_rd_done_entry);
 
   a_alloc_room :
-  assert property (pipe_mem_wbb_alloc_valid |-> (mem_pipe_wbb_avail || $past(
-      mem_pipe_wbb_avail
-  )) && table_any)
+  assert property (pipe_mem_wbb_alloc_valid |-> mem_pipe_wbb_avail && table_any)
   else $error("lhn_mem_if victim allocation without a free slot");
 
   a_trk_beat_order :

@@ -145,9 +145,7 @@ module lhn_mem_wr
   logic           [             WBB_LINES-1:0]                      slot_free;
   logic           [      WRITE_TABLE_SIZE-1:0]                      table_free;
   logic                                                             slot_any;
-  logic                                                             slot_two;
   logic                                                             table_any;
-  logic                                                             table_two;
   logic           [        WBB_SLOT_WIDTH-1:0]                      alloc_slot;
   logic           [          TableIdWidth-1:0]                      alloc_id;
   logic                                                             alloc_valid;
@@ -162,16 +160,14 @@ module lhn_mem_wr
   assign slot_free = ~slot_valid_q;
   assign table_free = ~table_valid_q;
   assign slot_any = |slot_free;
-  assign slot_two = |(slot_free & (slot_free - 1'b1));
   assign table_any = |table_free;
-  assign table_two = |(table_free & (table_free - 1'b1));
   assign alloc_slot = first_slot(slot_free);
   assign alloc_id = first_table(table_free);
 
   // Every write holds a table entry from allocation to its B, so the table also counts the buffer.
-  // The pipeline may allocate one cycle after it sampled mem_pipe_wbb_avail, so two of each must
-  // be free.
-  assign mem_pipe_wbb_avail = slot_two && table_two;
+  // The pipeline allocates in the cycle it sees mem_pipe_wbb_avail and the tracker then waits, so
+  // one free slot and one free entry are enough.
+  assign mem_pipe_wbb_avail = slot_any && table_any;
   assign mem_pipe_wbb_slot = alloc_slot;
 
   // The victim data has the RAM write port and the pipeline has the allocation, ahead of the tracker

@@ -75,6 +75,7 @@ module tb_mem_if;
   logic                                  mem_pipe_wbb_avail;
   logic            [ WBB_SLOT_WIDTH-1:0] mem_pipe_wbb_slot;
   logic                                  pipe_mem_wbb_alloc_valid;
+  logic                                  pipe_wbb_want;
   logic            [LINE_ADDR_WIDTH-1:0] pipe_mem_wbb_alloc_line;
   logic                                  da_mem_wbb_valid;
   lhn_wbb_fill_t                         da_mem_wbb;
@@ -175,6 +176,9 @@ module tb_mem_if;
   endfunction
 
   assign trk_mem_evt_fill = entry_fields(int'(mem_trk_evt_entry));
+
+  // Victim allocation is checked against room in its own cycle, as at pipeline stage P4
+  assign pipe_mem_wbb_alloc_valid = pipe_wbb_want && mem_pipe_wbb_avail;
 
   // ---------------------------------------------------------------------------
   // Lines, memory contents and the slice's view of each line
@@ -694,7 +698,7 @@ module tb_mem_if;
   task automatic slice_drive(input bit allow_reads, input bit allow_writes, input int line_lo,
                              input int line_span, input bit spread);
     pipe_mem_rd_valid        <= 1'b0;
-    pipe_mem_wbb_alloc_valid <= 1'b0;
+    pipe_wbb_want <= 1'b0;
     pipe_mem_wbb_alloc_valid_next = 1'b0;
     da_mem_wbb_valid     <= 1'b0;
     trk_mem_buf_wr_ready <= chance(buf_ready_pct);
@@ -729,8 +733,8 @@ module tb_mem_if;
       end
     end
 
-    // Victim allocation, only while the buffer advertised room
-    if (allow_writes && mem_pipe_wbb_avail && chance(write_choice)) begin
+    // Victim allocation, dropped as a replay when no room is advertised in its cycle
+    if (allow_writes && chance(write_choice)) begin
       alloc_line = pick_line(line_lo, line_span, spread);
     end else begin
       alloc_line = -1;
@@ -738,8 +742,8 @@ module tb_mem_if;
     if ((alloc_line >= 0) && !read_pending(alloc_line)) begin
       alloc_data   = rand_line();
       alloc_poison = chance(5) ? 4'(1 << below(4)) : 4'b0000;
-      pipe_mem_wbb_alloc_valid <= 1'b1;
-      pipe_mem_wbb_alloc_line  <= line_addr[alloc_line];
+      pipe_wbb_want           <= 1'b1;
+      pipe_mem_wbb_alloc_line <= line_addr[alloc_line];
       pipe_mem_wbb_alloc_valid_next = 1'b1;
     end
 
@@ -858,7 +862,7 @@ module tb_mem_if;
     init_done = 1'b0;
     pipe_mem_rd_valid = 1'b0;
     pipe_mem_rd = '0;
-    pipe_mem_wbb_alloc_valid = 1'b0;
+    pipe_wbb_want = 1'b0;
     pipe_mem_wbb_alloc_line = '0;
     da_mem_wbb_valid = 1'b0;
     da_mem_wbb = '0;
