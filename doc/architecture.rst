@@ -334,10 +334,11 @@ An SLC victim is evicted in the pass that chooses it. That pass invalidates
 the victim's tag and reserves the way for the fill. A dirty victim also
 takes its write-back buffer slot in that pass, which registers its address
 for the read-hazard check at once, and its data is read into the slot before
-the fill writes the way. The pass replays if no slot is free. A later lookup
-of the victim line therefore misses the SLC and waits on the write-back
-buffer. When no way of the set can be taken, data bound for the SLC is
-written to memory instead (dirty data) or dropped (clean data).
+the fill writes the way. The pass replays if no slot or no write table
+entry is free in that cycle. A later lookup of the victim line therefore
+misses the SLC and waits on the write-back buffer. When no way of the set
+can be taken, data bound for the SLC is written to memory instead (dirty
+data) or dropped (clean data).
 
 The SF victim is the first invalid way, otherwise an unlocked way whose line
 has no live tracker entry, found by one CAM query. The lookup locks that way
