@@ -15,8 +15,7 @@ Present state
 
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
-top-level test but sf_free_claim_rows (issue 10)
-and mem_write_full (issue 15) passes in both simulators,
+top-level test but sf_free_claim_rows (issue 10) passes in both simulators,
 and the whole design passes ``make lint``, ``make elab``, ``make formal``
 and ``make mutants``. ``make coverage`` meets its line and branch targets,
 and the cover points that no test reaches yet are listed below. The other
@@ -62,13 +61,13 @@ each.
      - Six cover points of the test plan are not shown reached in a
        Verilator coverage run
      - Directed tests now aim at five of them. sr2_sf_claim, mem_write_full
-       and binv_pool_full count c_sf_claim, c_wbb_full and c_pool_binv_full
-       through the cover modules and reach them in both simulators, and
-       request_all_slices aims at c_request_all_slices. The coverage run
-       of these tests did not finish on the shared machine, so their
-       exclusions stay in ``dv/coverage/exclusions.txt``. c_write_table_full
-       is not reached (issue 15). c_clean_not_held needs a requester that
-       drops a line silently, for which the specification defines no check.
+       and binv_pool_full count c_sf_claim, c_wbb_full, c_write_table_full
+       and c_pool_binv_full through the cover modules and reach them in both
+       simulators, and request_all_slices aims at c_request_all_slices. The
+       coverage run of these tests did not finish on the shared machine, so
+       their exclusions stay in ``dv/coverage/exclusions.txt``.
+       c_clean_not_held needs a requester that drops a line silently, for
+       which the specification defines no check.
        Lines (99.8%) and branches (99.9%) met the target in the last full
        run. The functions of the packages carry no coverage points.
    * - 4
@@ -167,10 +166,3 @@ each.
        the listed seed from 3.95 to 3.38 and left seed 7 unchanged, which
        points to the phase of the traffic against the pipeline's
        free-running victim LFSR. That cause was not confirmed.
-   * - 15
-     - The memory master issues at most 31 writes, one short of its
-       32-entry write table
-     - mem_write_full is marked ``known``. With B held back, 31 AW
-       handshakes were made while the write-back buffer stayed full for
-       3,982 cycles, so c_write_table_full is not reached. The
-       specification allows 32 writes outstanding.
