@@ -830,6 +830,36 @@ answers from its current state. It never receives a snoop of a later
 transaction for a line whose read or upgrade it has not yet acknowledged,
 because the home holds the line until COMP_ACK.
 
+The slice that sent a snoop checks each SNP_RESP against it. The new states
+that an answer may report are given in the following table. State I is
+allowed for every snoop, because the requester may no longer hold the line.
+
+==========================  ====================
+Snoop                       Allowed new_state
+==========================  ====================
+FWD_SHARED                  I, S, O
+FWD_UNIQUE, INV, INV_DATA   I
+ONCE                        I, E, M, O
+CLEAN                       I, S, E
+==========================  ====================
+
+An answer that reports any other value, 5 to 7 included, is a protocol
+error with cause BAD_SNP_STATE (section 10). The home then takes the answer
+as if it had reported I for FWD_UNIQUE, INV and INV_DATA, and O for
+FWD_SHARED, ONCE and CLEAN, and takes its data flags as sent. The
+transaction goes on by its row in section 8 with that state. For example a
+FWD_SHARED in row R4 answered E with forwarded data leaves O(u, {u, R}), and
+R keeps the forwarded beats.
+
+The owner of an O line holds it dirty, so it must answer INV_DATA and CLEAN
+with data_to_home = 1. An answer of the recorded owner o of an O(o, P) line
+to INV_DATA (rows R8, W3, A3, B2 and I2) or CLEAN (row C2) with
+data_to_home = 0 is a protocol error with cause OWNER_NO_DATA. The home then
+stands in for the missing data with two beats of zero data and poison = 1,
+which it takes as o's data, so every byte that no one else supplies is
+stored or returned poisoned. The outcome of each row is given in section
+8.7. An answer can have both errors, and each is then logged.
+
 ================
 Request outcomes
 ================
@@ -1156,12 +1186,13 @@ answers, R then sends its data, and the response follows the write.
 
 Base data never replaces a byte that R has written. The SLC or memory is
 read for the base only when no owner is snooped (rows W1, W2, A1 and A2) or
-the owner has answered without data. In rows W4, A3 and A4 the home
-therefore waits for the owner's answer before it reads the base, and takes
-the SLC way for the line at that point. A memory read error can fail such
-a request (section 8.7) only when the owner sent no data. Row W3 takes its
-way at lookup and reads no base, because an O owner holds the line dirty
-and always returns it with INV_DATA.
+a unique holder has answered without data (rows W4 and A4). In rows W4, A3
+and A4 the home therefore waits for the owner's answer before it reads the
+base, and takes the SLC way for the line at that point. A memory read error
+can fail such a request (section 8.7) only when the holder sent no data.
+Row W3 takes its way at lookup and reads no base, because an O owner holds
+the line dirty and must return it with INV_DATA. An O owner that answers
+without data in rows W3 and A3 is replaced by poisoned data (section 7).
 WR_UNIQUE_PTL and WR_UNIQUE_FULL are answered with COMP. An ATOMIC is
 answered with its old-value beat, computed from the base data once every
 snoop has been answered and the operand has arrived, and the new line is
@@ -1292,6 +1323,29 @@ given in the following table. Section 10 lists the logging.
    * - FWD_SHARED, FWD_UNIQUE or ONCE answered without data
      - The request is answered with ERROR. The snooped holder's SF state
        follows its reported new state, and R is not added.
+   * - INV_DATA answered without data by the owner of an O line, row R8
+     - R receives both beats with poison = 1, resp_err = 0 and state M,
+       after every answer, and answers with COMP_ACK. The SF ends U(R) and
+       the SLC is unchanged.
+   * - Same, row W3
+     - R's bytes are stored. Each word that R does not write whole is
+       stored poisoned, and its bytes that R did not write read as zero.
+       The line is written dirty into the SLC as in row W3, the SF ends I
+       and the response is COMP.
+   * - Same, row A3
+     - The old value is taken from zero data. The old-value beat carries
+       poison = 1 and resp_err = 0, and every word of the line is stored
+       poisoned. No base is read.
+   * - Same, row B2
+     - Every word of the line is written poisoned and dirty into the SLC
+       (hit way or a new way), or to memory when the set has no free way.
+       The SF way is freed.
+   * - Same, row I2
+     - Every word of the line is written poisoned to memory, the SLC copy
+       is invalidated and the SF ends I.
+   * - CLEAN answered without data by the owner of an O line, row C2
+     - Every word of the line is written poisoned to memory, the SLC copy
+       is invalidated and the SF ends S(P).
    * - SLC data word uncorrectable on a read
      - The beat that holds it carries poison = 1. The transaction is
        otherwise normal.
@@ -1481,6 +1535,16 @@ the following table.
      - slice
      - ERROR to the requester. Counted on the snooped port.
      - PROTOCOL, FWD_NO_DATA
+   * - SNP_RESP whose new_state is not allowed for its snoop (section 7)
+     - slice
+     - Taken with the replacement state of section 7. Counted on the
+       answering port.
+     - PROTOCOL, BAD_SNP_STATE
+   * - INV_DATA or CLEAN answered without data by the owner of an O line
+     - slice
+     - Poisoned data stands in for the owner's (sections 7 and 8.7).
+       Counted on the answering port.
+     - PROTOCOL, OWNER_NO_DATA
    * - SNP_RESP for which no snoop is outstanding
      - slice
      - Dropped
@@ -1900,10 +1964,46 @@ Error counters and capture
 ERR_COUNT[c] counts all events of class c in all slices and ports. It is
 32 bits wide and saturates at 0xFFFF_FFFF. A write of any value clears it,
 and events of the same cycle are counted after the clear. Several events of
-one class in one cycle add their number to the count. An ECC event is one
-code word found in error by one read. A corrected snoop filter or tag entry
-is not written back until its way is next written, so a single injected
-error can be counted on every read of its set until then.
+one class in one cycle add their number to the count, and a count that would
+pass 0xFFFF_FFFF stays there. The event of each class is given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Class
+     - One event
+   * - SF_CORR, SF_UNCORR
+     - One SF way whose code word has a corrected or an uncorrectable error,
+       found by one pass that reads the set. All 16 ways are checked,
+       valid or not, so one pass can add up to 16 to the count, and one
+       pass can count in both classes.
+   * - TAG_CORR, TAG_UNCORR
+     - One SLC tag way, counted in the same way.
+   * - DATA_CORR, DATA_UNCORR
+     - One 64-bit word with a corrected or an uncorrectable error in one
+       beat read from the data array, by a read or by the read of a
+       read-modify-write. A beat can add up to 4.
+   * - MEM_READ
+     - One line read from memory that is answered SLVERR or DECERR on
+       either beat or both.
+   * - MEM_WRITE
+     - One line write answered SLVERR or DECERR on B.
+   * - POISON_WR
+     - One line written to memory with at least one poisoned word, however
+       many of its words are poisoned.
+   * - PROTOCOL
+     - One offending request or message and cause. An answer with both
+       BAD_SNP_STATE and OWNER_NO_DATA adds two.
+
+Every pass of the pipeline reads the SF set and the SLC tag set of its line
+and reports the errors that it finds, whatever its kind: lookup, completion,
+back-invalidation and maintenance walk passes alike, replayed passes
+included. A corrected SF or tag entry is not written back until its way is
+next written, so a single corrected error is counted on every pass that
+reads its set until then. A way found uncorrectable is written invalid by
+the pass that finds it, so it is counted once.
 
 PROTO_COUNT[p] counts the protocol errors attributed to port p, whether
 detected by the port or by a slice. It has the same width, saturation and
@@ -1912,9 +2012,13 @@ clearing as ERR_COUNT.
 The capture block of class c holds the first event of the class that occurred
 while CAPTURE_INFO[c].VALID was 0. It is loaded, and VALID is set, together
 with ERR_STATUS bit c. It holds until software clears ERR_STATUS bit c,
-which also clears VALID. When several events of one class occur in the same
-cycle, which of them is captured is not specified. The capture fields are
-given in the following table.
+which also clears VALID. When one read finds several events of one class,
+the event captured is the one in the lowest SF or tag way, or in the lowest
+word of the beat (word k holds bytes 8k to 8k + 7). An answer with both
+snoop errors is captured as BAD_SNP_STATE. When events of one class from
+different reads, messages, slices or ports occur in the same cycle, which of
+them is captured is not specified. The capture fields are given in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -1975,17 +2079,16 @@ not named are zero.
      - Captured fields
    * - SF_CORR, SF_UNCORR
      - ADDR (line of the pass that read the set), SLICE, SET, WAY, PORT and
-       OPCODE of that pass, SYNDROME (7 bits).
+       OPCODE of that pass, SYNDROME (7 bits) of the captured way.
    * - TAG_CORR, TAG_UNCORR
      - ADDR (line of the pass that read the set), SLICE, SET, WAY, PORT and
-       OPCODE of that pass, SYNDROME (7 bits).
+       OPCODE of that pass, SYNDROME (7 bits) of the captured way.
    * - DATA_CORR, DATA_UNCORR
      - ADDR (line read), SLICE, SET, WAY, PORT and OPCODE of the tracker
-       entry that caused the read, SYNDROME (8 bits) of the lowest word in
-       error.
+       entry that caused the read, SYNDROME (8 bits) of the captured word.
    * - MEM_READ
      - ADDR, SLICE, PORT and OPCODE of the tracker entry, SYNDROME[1:0] =
-       RRESP of the first failed beat.
+       RRESP of the first failed beat (beat 0 when both failed).
    * - MEM_WRITE
      - ADDR, SLICE, SYNDROME[1:0] = BRESP.
    * - POISON_WR
@@ -1996,6 +2099,14 @@ not named are zero.
        concerned, and SLICE for slice-detected errors. OPCODE and ADDR are
        zero for a DAT or RSP message dropped by a port and for
        SNP_RESP_UNEXP, whose SLICE is the slice named by its HTID.
+
+The passes and transactions that the home makes itself carry PORT 0. Their
+OPCODE is BINV for a back-invalidation, CLEAN or CLEAN_INV for a maintenance
+transaction, and CLEAN or CLEAN_INV for a maintenance walk's set pass, whose
+ADDR is its SF set index times 64 (the tag bits are zero). For BAD_SNP_STATE
+and OWNER_NO_DATA, ADDR is the line snooped and OPCODE the opcode of the
+transaction that sent the snoop. For IO_BAD_BURST, ADDR is AxADDR and OPCODE
+is READ_ONCE for a read burst and WR_UNIQUE_PTL for a write burst.
 
 The protocol error cause codes are given in the following table. Section 10
 describes each error and its response.
@@ -2017,6 +2128,9 @@ Code  Name               Cause
 0x0C  IO_BAD_BURST       Illegal AXI burst on the I/O port.
 0x0D  BAD_STATE          UPGRADE from the unique holder, WB_CLEAN or EVICT
                          from the owner (rows U4 and E7).
+0x0E  BAD_SNP_STATE      SNP_RESP new_state not allowed for its snoop.
+0x0F  OWNER_NO_DATA      INV_DATA or CLEAN answered without data by the
+                         owner of an O line.
 ====  =================  ====================================================
 
 Error injection
@@ -2041,10 +2155,38 @@ clears PENDING, which cancels any injection not yet made. A slice whose
 PENDING bit is set inverts one stored bit (two bits when DOUBLE is 1) of the
 next code word that it writes to the chosen array, and then clears its
 PENDING bit. ARM therefore clears by itself once every selected slice has
-made its injection. For the SLC data array the corrupted word is the lowest
-word written by that write. The writes of the initialization sequence are
-never corrupted. The next read of the corrupted entry or word reports a
-corrected error (DOUBLE = 0) or an uncorrectable error (DOUBLE = 1).
+made its injection. The writes of the initialization sequence are never
+corrupted. The code word and bits are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - ARRAY
+     - Code word corrupted
+     - Bits inverted
+   * - Snoop filter
+     - The lowest way written by the first pass that writes the SF after
+       ARM. A pass that replays writes only the ways that it invalidates,
+       and makes the injection only if the lowest way that it would write
+       is one of them.
+     - Code data bit 0 (SF tag bit 0), and bit 1 when DOUBLE is 1
+   * - SLC tag
+     - The lowest way written by the first pass that writes the tags
+       after ARM, with the same rule for a replayed pass.
+     - Code data bit 0 (tag bit 0), and bit 1 when DOUBLE is 1
+   * - SLC data
+     - The lowest word written by the first beat write after ARM. A
+       read-modify-write writes back every word of its beat.
+     - Data bit 0 of the word, and bit 1 when DOUBLE is 1
+
+The code of the array then reports syndrome 0x07 for a single injected error
+and 0x0C for a double one, in all three arrays, because code data bits 0 and
+1 have the check columns 0x07 and 0x0B. The corrupted entry is first read by
+the next pass of the pipeline that reads its set (section 12.5), which can
+be the completion pass of the transaction that wrote it, and the corrupted
+word by the next beat read of it. Each reports a corrected error
+(DOUBLE = 0) or an uncorrectable error (DOUBLE = 1).
 
 Maintenance
 -----------
