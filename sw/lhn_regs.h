@@ -176,5 +176,7 @@
 #define LHN_PROTO_SNP_RESP_UNEXP          0x0Bu
 #define LHN_PROTO_IO_BAD_BURST            0x0Cu
 #define LHN_PROTO_BAD_STATE               0x0Du
+#define LHN_PROTO_BAD_SNP_STATE           0x0Eu
+#define LHN_PROTO_OWNER_NO_DATA           0x0Fu
 
 #endif /* LHN_REGS_H */

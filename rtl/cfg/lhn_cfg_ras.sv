@@ -45,9 +45,12 @@ module lhn_cfg_ras
   localparam int MaintDoneBit = NUM_ERR_CLASSES;
   localparam int CounterWidth = 32;
   localparam int SliceRecords = NUM_SLICES * SLICE_EVT_SOURCES;
+  localparam int RecordEventsMax = 1 << RAS_EXTRA_WIDTH;
   localparam int PortEventsMax = (1 << EVENT_COUNT_WIDTH) - 1;
-  localparam int ClassIncrWidth = $clog2(SliceRecords + NUM_PORTS * PortEventsMax + 1);
-  localparam int PortIncrWidth = $clog2(SliceRecords + PortEventsMax + 1);
+  localparam int ClassIncrWidth = $clog2(
+      SliceRecords * RecordEventsMax + NUM_PORTS * PortEventsMax + 1
+  );
+  localparam int PortIncrWidth = $clog2(SliceRecords * RecordEventsMax + PortEventsMax + 1);
 
   localparam logic [StatusBits-1:0] IrqEnableReset = StatusBits'((1 << ERR_SF_UNCORR)
                                                                | (1 << ERR_TAG_UNCORR));
@@ -305,9 +308,9 @@ module lhn_cfg_ras
     end
   end
 
-  assign hn_apb_pready  = pready_q;
-  assign hn_apb_prdata  = rdata_q;
-  assign hn_apb_pslverr = slverr_q;
+  assign hn_apb_pready    = pready_q;
+  assign hn_apb_prdata    = rdata_q;
+  assign hn_apb_pslverr   = slverr_q;
 
   // ---------------------------------------------------------------------------
   // Write strobes

@@ -42,7 +42,8 @@ module lhn_slc_data
     // ECC events and error injection status
     output logic           [ENTRY_WIDTH-1:0] da_trk_evt_entry,
     input  lhn_ras_event_t                   trk_da_evt_fill,
-    output lhn_ras_event_t                   da_cfg_event,
+    output lhn_ras_event_t                   da_cfg_corr_event,
+    output lhn_ras_event_t                   da_cfg_uncorr_event,
     output logic                             da_cfg_inj_done
 );
 
@@ -704,57 +705,87 @@ module lhn_slc_data
   // ECC events
   // ---------------------------------------------------------------------------
 
-  logic                            event_valid_d;
-  logic                            event_valid_q;
-  lhn_ras_event_t                  event_d;
-  lhn_ras_event_t                  event_q;
-  logic           [WordIndexW-1:0] event_word;
+  logic           corr_valid_q;
+  logic           uncorr_valid_q;
+  lhn_ras_event_t corr_d;
+  lhn_ras_event_t uncorr_d;
+  lhn_ras_event_t corr_q;
+  lhn_ras_event_t uncorr_q;
 
-  // One event per beat, an uncorrectable word ahead of a corrected one
-  always_comb begin
-    event_word = '0;
-    for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
-      if ((s1_double != '0) ? s1_double[word] : s1_single[word]) begin
-        event_word = WordIndexW'(word);
+  // Every word in error counts, and each class names its lowest word
+  function automatic lhn_ras_event_t word_record(
+      input logic [WORDS_PER_BEAT-1:0] error,
+      input logic [WORDS_PER_BEAT-1:0][WORD_CHECK_WIDTH-1:0] syndrome,
+      input lhn_err_class_e err_class);
+    lhn_ras_event_t                  record;
+    logic           [WordIndexW-1:0] word;
+    logic           [  WordIndexW:0] count;
+    word  = '0;
+    count = '0;
+    for (int index = WORDS_PER_BEAT - 1; index >= 0; index--) begin
+      if (error[index]) begin
+        word = WordIndexW'(index);
       end
+      count = count + (WordIndexW + 1)'(error[index]);
     end
-  end
-
-  assign event_valid_d     = s1_valid_q && ((s1_double != '0) || (s1_single != '0));
-  assign event_d.valid     = 1'b1;
-  assign event_d.err_class = (s1_double != '0) ? ERR_DATA_UNCORR : ERR_DATA_CORR;
-  assign event_d.syndrome  = s1_syndrome[event_word];
-  assign event_d.addr      = trk_da_evt_fill.addr;
-  assign event_d.slice     = strap_slice_id;
-  assign event_d.set       = SF_SET_WIDTH'(s1_op_q.set);
-  assign event_d.way       = s1_op_q.way;
-  assign event_d.port      = trk_da_evt_fill.port;
-  assign event_d.opcode    = trk_da_evt_fill.opcode;
+    record           = '0;
+    record.valid     = |error;
+    record.err_class = err_class;
+    record.syndrome  = syndrome[word];
+    record.extra     = RAS_EXTRA_WIDTH'(count - 1'b1);
+    return record;
+  endfunction
 
   // Address, port and opcode are those of the entry that caused the read
+  always_comb begin
+    corr_d          = word_record(s1_single, s1_syndrome, ERR_DATA_CORR);
+    corr_d.addr     = trk_da_evt_fill.addr;
+    corr_d.slice    = strap_slice_id;
+    corr_d.set      = SF_SET_WIDTH'(s1_op_q.set);
+    corr_d.way      = s1_op_q.way;
+    corr_d.port     = trk_da_evt_fill.port;
+    corr_d.opcode   = trk_da_evt_fill.opcode;
+
+    uncorr_d        = word_record(s1_double, s1_syndrome, ERR_DATA_UNCORR);
+    uncorr_d.addr   = trk_da_evt_fill.addr;
+    uncorr_d.slice  = strap_slice_id;
+    uncorr_d.set    = SF_SET_WIDTH'(s1_op_q.set);
+    uncorr_d.way    = s1_op_q.way;
+    uncorr_d.port   = trk_da_evt_fill.port;
+    uncorr_d.opcode = trk_da_evt_fill.opcode;
+  end
+
   logic unused_fill_fields;
-  assign da_trk_evt_entry   = s1_op_q.entry;
+  assign da_trk_evt_entry = s1_op_q.entry;
   assign unused_fill_fields = ^{trk_da_evt_fill.valid, trk_da_evt_fill.err_class,
                                 trk_da_evt_fill.syndrome, trk_da_evt_fill.slice,
-                                trk_da_evt_fill.set, trk_da_evt_fill.way};
+                                trk_da_evt_fill.set, trk_da_evt_fill.way,
+                                trk_da_evt_fill.extra};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_valid_q <= 1'b0;
+      corr_valid_q   <= 1'b0;
+      uncorr_valid_q <= 1'b0;
     end else begin
-      event_valid_q <= event_valid_d;
+      corr_valid_q   <= s1_valid_q && corr_d.valid;
+      uncorr_valid_q <= s1_valid_q && uncorr_d.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (event_valid_d) begin
-      event_q <= event_d;
+    if (s1_valid_q && corr_d.valid) begin
+      corr_q <= corr_d;
+    end
+    if (s1_valid_q && uncorr_d.valid) begin
+      uncorr_q <= uncorr_d;
     end
   end
 
   always_comb begin
-    da_cfg_event       = event_q;
-    da_cfg_event.valid = event_valid_q;
+    da_cfg_corr_event         = corr_q;
+    da_cfg_corr_event.valid   = corr_valid_q;
+    da_cfg_uncorr_event       = uncorr_q;
+    da_cfg_uncorr_event.valid = uncorr_valid_q;
   end
 
   logic unused_request_fields;

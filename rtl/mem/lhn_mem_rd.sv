@@ -464,7 +464,8 @@ module lhn_mem_rd
   assign mem_trk_evt_entry  = r_entry;
   assign unused_fill_fields = ^{trk_mem_evt_fill.valid, trk_mem_evt_fill.err_class,
                                 trk_mem_evt_fill.syndrome, trk_mem_evt_fill.addr,
-                                trk_mem_evt_fill.slice, trk_mem_evt_fill.set, trk_mem_evt_fill.way};
+                                trk_mem_evt_fill.slice, trk_mem_evt_fill.set, trk_mem_evt_fill.way,
+                                trk_mem_evt_fill.extra};
 
   lhn_fifo #(
       .WIDTH($bits(lhn_ras_event_t)),

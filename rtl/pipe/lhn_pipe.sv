@@ -52,9 +52,11 @@ module lhn_pipe
     output logic          pipe_maint_walk_valid,
     output lhn_walk_set_t pipe_maint_walk,
 
-    // ECC events
-    output lhn_ras_event_t pipe_cfg_sf_event,
-    output lhn_ras_event_t pipe_cfg_tag_event
+    // ECC events, one record per array and class
+    output lhn_ras_event_t pipe_cfg_sf_corr_event,
+    output lhn_ras_event_t pipe_cfg_sf_uncorr_event,
+    output lhn_ras_event_t pipe_cfg_tag_corr_event,
+    output lhn_ras_event_t pipe_cfg_tag_uncorr_event
 );
 
   // ---------------------------------------------------------------------------
@@ -113,8 +115,10 @@ module lhn_pipe
   logic                [LINE_ADDR_WIDTH-1:0]                     victim_line_p3;
   lhn_pipe_action_t                                              action_p3;
   lhn_pass_result_t                                              result_p3;
-  lhn_pipe_ecc_event_t                                           sf_event_p3;
-  lhn_pipe_ecc_event_t                                           tag_event_p3;
+  lhn_pipe_ecc_event_t                                           sf_corr_p3;
+  lhn_pipe_ecc_event_t                                           sf_uncorr_p3;
+  lhn_pipe_ecc_event_t                                           tag_corr_p3;
+  lhn_pipe_ecc_event_t                                           tag_uncorr_p3;
   logic                                                          victim_p3;
 
   // P4
@@ -123,8 +127,10 @@ module lhn_pipe
   lhn_pipe_action_t                                              action_p4;
   /* verilator lint_on UNUSEDSIGNAL */
   lhn_pass_result_t                                              result_p4;
-  lhn_pipe_ecc_event_t                                           sf_event_p4;
-  lhn_pipe_ecc_event_t                                           tag_event_p4;
+  lhn_pipe_ecc_event_t                                           sf_corr_p4;
+  lhn_pipe_ecc_event_t                                           sf_uncorr_p4;
+  lhn_pipe_ecc_event_t                                           tag_corr_p4;
+  lhn_pipe_ecc_event_t                                           tag_uncorr_p4;
   logic                [        SF_WAYS-1:0]                     sf_invalidate_p4;
   logic                [       SLC_WAYS-1:0]                     tag_invalidate_p4;
   logic                                                          binv_request;
@@ -315,7 +321,6 @@ module lhn_pipe
   assign victim_line_p3 = {victim_tag_p3, sf_set_of(pass_p3.line_addr)};
 
   lhn_pipe_decide u_decide (
-      .valid_p3      (valid_p3),
       .pass_p3       (pass_p3),
       .sf_entry_p3   (sf_entry_p3),
       .sf_view_p3    (sf_view_p3),
@@ -328,10 +333,14 @@ module lhn_pipe
       .victim_line_p3(victim_line_p3),
       .victim_p3     (victim_p3),
       .action_p3     (action_p3),
-      .result_p3     (result_p3),
-      .sf_event_p3   (sf_event_p3),
-      .tag_event_p3  (tag_event_p3)
+      .result_p3     (result_p3)
   );
+
+  // Every way in error counts, and each class names its lowest way
+  assign sf_corr_p3                = ecc_event(sf_view_p3.corrected, sf_view_p3.syndrome);
+  assign sf_uncorr_p3              = ecc_event(sf_view_p3.uncorrectable, sf_view_p3.syndrome);
+  assign tag_corr_p3               = ecc_event(tag_view_p3.corrected, tag_view_p3.syndrome);
+  assign tag_uncorr_p3             = ecc_event(tag_view_p3.uncorrectable, tag_view_p3.syndrome);
 
   assign pipe_trk_cam_valid        = valid_p3 && victim_p3;
   assign pipe_trk_cam_line         = victim_line_p3;
@@ -352,8 +361,10 @@ module lhn_pipe
     if (valid_p3) begin
       action_p4         <= action_p3;
       result_p4         <= result_p3;
-      sf_event_p4       <= sf_event_p3;
-      tag_event_p4      <= tag_event_p3;
+      sf_corr_p4        <= sf_corr_p3;
+      sf_uncorr_p4      <= sf_uncorr_p3;
+      tag_corr_p4       <= tag_corr_p3;
+      tag_uncorr_p4     <= tag_uncorr_p3;
       sf_invalidate_p4  <= sf_view_p3.uncorrectable;
       tag_invalidate_p4 <= tag_view_p3.uncorrectable;
     end
@@ -404,6 +415,8 @@ module lhn_pipe
   // Snoops
   assign pipe_snp_req_valid       = issue_p4 && action_p4.snoop;
   assign pipe_snp_req.entry       = pass_p4.entry;
+  assign pipe_snp_req.req_opcode  = pass_p4.opcode;
+  assign pipe_snp_req.owner_dirty = result_p4.sf_state == SF_O;
   assign pipe_snp_req.opcode      = action_p4.snoop_opcode;
   assign pipe_snp_req.targets     = action_p4.snoop_targets;
   assign pipe_snp_req.inv_targets = action_p4.snoop_inv_targets;
@@ -553,28 +566,47 @@ module lhn_pipe
   // ECC events
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    pipe_cfg_sf_event            = '0;
-    pipe_cfg_sf_event.valid      = valid_p4 && sf_event_p4.valid;
-    pipe_cfg_sf_event.err_class  = sf_event_p4.uncorrectable ? ERR_SF_UNCORR : ERR_SF_CORR;
-    pipe_cfg_sf_event.syndrome   = 8'(sf_event_p4.syndrome);
-    pipe_cfg_sf_event.addr       = {pass_p4.line_addr, LINE_OFFSET_WIDTH'(0)};
-    pipe_cfg_sf_event.slice      = strap_slice_id;
-    pipe_cfg_sf_event.set        = sf_set_of(pass_p4.line_addr);
-    pipe_cfg_sf_event.way        = sf_event_p4.way;
-    pipe_cfg_sf_event.port       = pass_p4.src_port;
-    pipe_cfg_sf_event.opcode     = pass_p4.opcode;
+  lhn_ras_event_t                    ecc_base_p4;
+  logic           [SF_SET_WIDTH-1:0] sf_set_p4;
+  logic           [SF_SET_WIDTH-1:0] tag_set_p4;
 
-    pipe_cfg_tag_event           = '0;
-    pipe_cfg_tag_event.valid     = valid_p4 && tag_event_p4.valid;
-    pipe_cfg_tag_event.err_class = tag_event_p4.uncorrectable ? ERR_TAG_UNCORR : ERR_TAG_CORR;
-    pipe_cfg_tag_event.syndrome  = 8'(tag_event_p4.syndrome);
-    pipe_cfg_tag_event.addr      = {pass_p4.line_addr, LINE_OFFSET_WIDTH'(0)};
-    pipe_cfg_tag_event.slice     = strap_slice_id;
-    pipe_cfg_tag_event.set       = SF_SET_WIDTH'(slc_set_of(pass_p4.line_addr));
-    pipe_cfg_tag_event.way       = tag_event_p4.way;
-    pipe_cfg_tag_event.port      = pass_p4.src_port;
-    pipe_cfg_tag_event.opcode    = pass_p4.opcode;
+  function automatic lhn_ras_event_t ecc_record(
+      input lhn_ras_event_t base, input logic valid, input lhn_pipe_ecc_event_t summary,
+      input lhn_err_class_e err_class, input logic [SF_SET_WIDTH-1:0] set);
+    lhn_ras_event_t record;
+    record           = base;
+    record.valid     = valid && summary.valid;
+    record.err_class = err_class;
+    record.syndrome  = 8'(summary.syndrome);
+    record.set       = set;
+    record.way       = summary.way;
+    record.extra     = summary.extra;
+    return record;
+  endfunction
+
+  // Fields of the pass that every record carries
+  always_comb begin
+    ecc_base_p4        = '0;
+    ecc_base_p4.addr   = {pass_p4.line_addr, LINE_OFFSET_WIDTH'(0)};
+    ecc_base_p4.slice  = strap_slice_id;
+    ecc_base_p4.port   = pass_p4.src_port;
+    ecc_base_p4.opcode = pass_p4.opcode;
   end
+
+  assign sf_set_p4 = sf_set_of(pass_p4.line_addr);
+  assign tag_set_p4 = SF_SET_WIDTH'(slc_set_of(pass_p4.line_addr));
+
+  assign pipe_cfg_sf_corr_event = ecc_record(
+      ecc_base_p4, valid_p4, sf_corr_p4, ERR_SF_CORR, sf_set_p4
+  );
+  assign pipe_cfg_sf_uncorr_event = ecc_record(
+      ecc_base_p4, valid_p4, sf_uncorr_p4, ERR_SF_UNCORR, sf_set_p4
+  );
+  assign pipe_cfg_tag_corr_event = ecc_record(
+      ecc_base_p4, valid_p4, tag_corr_p4, ERR_TAG_CORR, tag_set_p4
+  );
+  assign pipe_cfg_tag_uncorr_event = ecc_record(
+      ecc_base_p4, valid_p4, tag_uncorr_p4, ERR_TAG_UNCORR, tag_set_p4
+  );
 
 endmodule

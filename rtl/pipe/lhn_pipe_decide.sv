@@ -7,25 +7,23 @@ module lhn_pipe_decide
   import lhn_pkg::*;
   import lhn_pipe_pkg::*;
 (
-    input  logic                                      valid_p3,
-    // The transaction ID and buffer state are not needed to decide
+    // The transaction ID and buffer state are not needed to decide, and the
+    // correction flags and syndromes go to the pipeline's ECC records
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lhn_pass_t                                 pass_p3,
+    input  lhn_pass_t                                pass_p3,
+    input  lhn_pipe_ecc_view_t                       sf_view_p3,
+    input  lhn_pipe_ecc_view_t                       tag_view_p3,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lhn_sf_entry_t       [        SF_WAYS-1:0] sf_entry_p3,
-    input  lhn_pipe_ecc_view_t                        sf_view_p3,
-    input  lhn_slc_tag_t        [       SLC_WAYS-1:0] tag_entry_p3,
-    input  lhn_pipe_ecc_view_t                        tag_view_p3,
-    input  logic                [       SLC_WAYS-1:0] tag_dirty_p3,
-    input  lhn_lock_mask_t                            lock_p3,
-    input  logic                [     PLRU_WIDTH-1:0] plru_p3,
-    input  logic                [   SF_WAY_WIDTH-1:0] victim_way_p3,
-    input  logic                [LINE_ADDR_WIDTH-1:0] victim_line_p3,
-    input  logic                                      victim_p3,
-    output lhn_pipe_action_t                          action_p3,
-    output lhn_pass_result_t                          result_p3,
-    output lhn_pipe_ecc_event_t                       sf_event_p3,
-    output lhn_pipe_ecc_event_t                       tag_event_p3
+    input  lhn_sf_entry_t      [        SF_WAYS-1:0] sf_entry_p3,
+    input  lhn_slc_tag_t       [       SLC_WAYS-1:0] tag_entry_p3,
+    input  logic               [       SLC_WAYS-1:0] tag_dirty_p3,
+    input  lhn_lock_mask_t                           lock_p3,
+    input  logic               [     PLRU_WIDTH-1:0] plru_p3,
+    input  logic               [   SF_WAY_WIDTH-1:0] victim_way_p3,
+    input  logic               [LINE_ADDR_WIDTH-1:0] victim_line_p3,
+    input  logic                                     victim_p3,
+    output lhn_pipe_action_t                         action_p3,
+    output lhn_pass_result_t                         result_p3
 );
 
   // ---------------------------------------------------------------------------
@@ -493,27 +491,6 @@ module lhn_pipe_decide
                                 ((row.complete == COMPLETE_IF_MEMORY) && mem_read);
       result_p3.protocol_err = row.protocol_err;
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // ECC events
-  // ---------------------------------------------------------------------------
-
-  // One event per array and pass, uncorrectable ahead of corrected
-  always_comb begin
-    sf_event_p3 = '0;
-    sf_event_p3.valid = valid_p3 && |{sf_view_p3.uncorrectable, sf_view_p3.corrected};
-    sf_event_p3.uncorrectable = |sf_view_p3.uncorrectable;
-    sf_event_p3.way = (|sf_view_p3.uncorrectable) ? first_way(sf_view_p3.uncorrectable) :
-        first_way(sf_view_p3.corrected);
-    sf_event_p3.syndrome = sf_view_p3.syndrome[sf_event_p3.way];
-
-    tag_event_p3 = '0;
-    tag_event_p3.valid = valid_p3 && |{tag_view_p3.uncorrectable, tag_view_p3.corrected};
-    tag_event_p3.uncorrectable = |tag_view_p3.uncorrectable;
-    tag_event_p3.way = (|tag_view_p3.uncorrectable) ? first_way(tag_view_p3.uncorrectable) :
-        first_way(tag_view_p3.corrected);
-    tag_event_p3.syndrome = tag_view_p3.syndrome[tag_event_p3.way];
   end
 
 endmodule

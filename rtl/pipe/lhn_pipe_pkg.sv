@@ -149,12 +149,13 @@ package lhn_pipe_pkg;
     logic [LINE_ADDR_WIDTH-1:0] binv_line;
   } lhn_pipe_action_t;
 
-  // ECC event of one array, reported in P4
+  // ECC errors of one array and class in one pass, reported in P4. The way
+  // and syndrome are those of the lowest way in error.
   typedef struct packed {
-    logic                      valid;
-    logic                      uncorrectable;
-    logic [SF_WAY_WIDTH-1:0]   way;
-    logic [SYNDROME_WIDTH-1:0] syndrome;
+    logic                       valid;
+    logic [RAS_EXTRA_WIDTH-1:0] extra;
+    logic [SF_WAY_WIDTH-1:0]    way;
+    logic [SYNDROME_WIDTH-1:0]  syndrome;
   } lhn_pipe_ecc_event_t;
 
   // ---------------------------------------------------------------------------
@@ -214,6 +215,22 @@ package lhn_pipe_pkg;
       end
     end
     return way;
+  endfunction
+
+  // Ways in error of one class, counted and the lowest one named
+  function automatic lhn_pipe_ecc_event_t ecc_event(
+      input logic [SF_WAYS-1:0] error, input logic [SF_WAYS-1:0][SYNDROME_WIDTH-1:0] syndrome);
+    lhn_pipe_ecc_event_t                  summary;
+    logic                [SF_WAY_WIDTH:0] count;
+    count = '0;
+    for (int way = 0; way < SF_WAYS; way++) begin
+      count = count + (SF_WAY_WIDTH + 1)'(error[way]);
+    end
+    summary.valid    = |error;
+    summary.extra    = RAS_EXTRA_WIDTH'(count - 1'b1);
+    summary.way      = first_way(error);
+    summary.syndrome = syndrome[summary.way];
+    return summary;
   endfunction
 
   // Lowest set bit, from a prefix OR rather than a carry chain

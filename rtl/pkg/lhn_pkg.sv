@@ -451,9 +451,12 @@ package lhn_pkg;
     logic                       protocol_err;
   } lhn_pass_result_t;
 
-  // Pipeline to snoop engine
+  // Pipeline to snoop engine. owner_dirty marks a line recorded O, whose
+  // owner must answer INV_DATA and CLEAN with data.
   typedef struct packed {
     logic [ENTRY_WIDTH-1:0]     entry;
+    lhn_opcode_e                req_opcode;
+    logic                       owner_dirty;
     lhn_snp_opcode_e            opcode;
     logic [NUM_REQ_PORTS-1:0]   targets;
     logic [NUM_REQ_PORTS-1:0]   inv_targets;
@@ -596,33 +599,42 @@ package lhn_pkg;
 
   localparam int unsigned NUM_ERR_CLASSES = 10;
 
+  // A record stands for 1 + extra events of its class, of which it carries
+  // the first. One read of a 16-way set can find 16 ways in error.
+  localparam int unsigned RAS_EXTRA_WIDTH = 4;
+
   typedef struct packed {
-    logic                      valid;
-    lhn_err_class_e            err_class;
-    logic [7:0]                syndrome;
-    logic [PA_WIDTH-1:0]       addr;
-    logic [SLICE_ID_WIDTH-1:0] slice;
-    logic [SF_SET_WIDTH-1:0]   set;
-    logic [SF_WAY_WIDTH-1:0]   way;
-    logic [PORT_ID_WIDTH-1:0]  port;
-    lhn_opcode_e               opcode;
+    logic                       valid;
+    lhn_err_class_e             err_class;
+    logic [7:0]                 syndrome;
+    logic [PA_WIDTH-1:0]        addr;
+    logic [SLICE_ID_WIDTH-1:0]  slice;
+    logic [SF_SET_WIDTH-1:0]    set;
+    logic [SF_WAY_WIDTH-1:0]    way;
+    logic [PORT_ID_WIDTH-1:0]   port;
+    lhn_opcode_e                opcode;
+    logic [RAS_EXTRA_WIDTH-1:0] extra;
   } lhn_ras_event_t;
 
-  // Event sources inside one slice, one record each per cycle. The tracker's
-  // protocol sources are consecutive, from SLICE_EVT_PROTO on.
+  // Event sources inside one slice, one record each per cycle. The ECC sources
+  // run corrected then uncorrectable per array, and the tracker's protocol
+  // sources are consecutive, from SLICE_EVT_PROTO on.
   typedef enum logic [3:0] {
-    SLICE_EVT_SF           = 4'd0,
-    SLICE_EVT_TAG          = 4'd1,
-    SLICE_EVT_DATA         = 4'd2,
-    SLICE_EVT_MEM          = 4'd3,
-    SLICE_EVT_PROTO        = 4'd4,
-    SLICE_EVT_PROTO_SNOOP  = 4'd5,
-    SLICE_EVT_PROTO_ACK    = 4'd6,
-    SLICE_EVT_PROTO_RESEND = 4'd7,
-    SLICE_EVT_SNOOP        = 4'd8
+    SLICE_EVT_SF_CORR      = 4'd0,
+    SLICE_EVT_SF_UNCORR    = 4'd1,
+    SLICE_EVT_TAG_CORR     = 4'd2,
+    SLICE_EVT_TAG_UNCORR   = 4'd3,
+    SLICE_EVT_DATA_CORR    = 4'd4,
+    SLICE_EVT_DATA_UNCORR  = 4'd5,
+    SLICE_EVT_MEM          = 4'd6,
+    SLICE_EVT_PROTO        = 4'd7,
+    SLICE_EVT_PROTO_SNOOP  = 4'd8,
+    SLICE_EVT_PROTO_ACK    = 4'd9,
+    SLICE_EVT_PROTO_RESEND = 4'd10,
+    SLICE_EVT_SNOOP        = 4'd11
   } lhn_slice_evt_src_e;
 
-  localparam int unsigned SLICE_EVT_SOURCES = 9;
+  localparam int unsigned SLICE_EVT_SOURCES = 12;
   localparam int unsigned TRK_EVT_SOURCES = 4;
 
   // Protocol error causes, carried in the syndrome field
@@ -639,6 +651,8 @@ package lhn_pkg;
   localparam logic [7:0] CAUSE_SNP_RESP_UNEXP  = 8'h0B;
   localparam logic [7:0] CAUSE_IO_BAD_BURST    = 8'h0C;
   localparam logic [7:0] CAUSE_BAD_STATE       = 8'h0D;
+  localparam logic [7:0] CAUSE_BAD_SNP_STATE   = 8'h0E;
+  localparam logic [7:0] CAUSE_OWNER_NO_DATA   = 8'h0F;
 
   // ---------------------------------------------------------------------------
   // Configuration to slices

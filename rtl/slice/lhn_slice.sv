@@ -90,7 +90,7 @@ module lhn_slice
   lhn_snp_result_t            snp_trk_done_result;
   logic [PORT_ID_WIDTH-1:0]   snp_trk_done_port;
 
-  lhn_ras_event_t [1:0]       pipe_ecc_event;
+  lhn_ras_event_t [3:0]       pipe_ecc_event;
   logic [ENTRY_WIDTH-1:0]     da_trk_evt_entry;
   lhn_ras_event_t             trk_da_evt_fill;
   logic [ENTRY_WIDTH-1:0]     mem_trk_evt_entry;
@@ -194,7 +194,11 @@ module lhn_slice
   logic                       snp_rsp_valid;
   logic                       trk_fab_dat_ready;
   logic                       dat_is_fwd;
+  logic                       fab_dat_valid;
   logic                       trk_dat_valid;
+  lhn_dati_msg_t              trk_dat;
+  logic                       snp_trk_dat_valid;
+  lhn_dati_msg_t              snp_trk_dat;
 
   // ---------------------------------------------------------------------------
   // Inbound steering
@@ -209,8 +213,13 @@ module lhn_slice
   assign dat_is_fwd        = (fab_slc_dat.dat.opcode == DAT_FWD);
   assign fwd_dout_valid    = fab_slc_dat_valid && dat_is_fwd;
   assign fwd_dout          = fab_slc_dat.dat;
-  assign trk_dat_valid     = fab_slc_dat_valid && !dat_is_fwd;
-  assign slc_fab_dat_ready = dat_is_fwd ? dout_fwd_ready : trk_fab_dat_ready;
+  assign fab_dat_valid     = fab_slc_dat_valid && !dat_is_fwd;
+  assign slc_fab_dat_ready = dat_is_fwd ? dout_fwd_ready : (trk_fab_dat_ready && !snp_trk_dat_valid);
+
+  // Stand-in beats of the snoop engine go ahead of the fabric's, because the
+  // transaction they complete holds its line
+  assign trk_dat_valid     = snp_trk_dat_valid || fab_dat_valid;
+  assign trk_dat           = snp_trk_dat_valid ? snp_trk_dat : fab_slc_dat;
 
   // ---------------------------------------------------------------------------
   // Transaction tracker
@@ -227,7 +236,7 @@ module lhn_slice
     .fab_trk_ack_valid     (ack_valid),
     .fab_trk_ack           (fab_slc_rsp),
     .fab_trk_dat_valid     (trk_dat_valid),
-    .fab_trk_dat           (fab_slc_dat),
+    .fab_trk_dat           (trk_dat),
     .trk_fab_dat_ready     (trk_fab_dat_ready),
     .trk_fab_rsp_valid     (slc_fab_rsp_valid),
     .trk_fab_rsp           (slc_fab_rsp),
@@ -412,19 +421,21 @@ module lhn_slice
     .pipe_maint_walk_valid    (pipe_maint_walk_valid),
     .pipe_maint_walk          (pipe_maint_walk),
     .pipe_cfg_inj_done        (pipe_inj_done),
-    .pipe_cfg_sf_event        (pipe_ecc_event[0]),
-    .pipe_cfg_tag_event       (pipe_ecc_event[1])
+    .pipe_cfg_sf_corr_event   (pipe_ecc_event[0]),
+    .pipe_cfg_sf_uncorr_event (pipe_ecc_event[1]),
+    .pipe_cfg_tag_corr_event  (pipe_ecc_event[2]),
+    .pipe_cfg_tag_uncorr_event(pipe_ecc_event[3])
   );
 
   // The pipeline's records are formed from its P4 pass, which fans out widely,
   // so they are registered before they leave the slice
   lhn_slice_event_reg #(
-    .RECORDS(2)
+    .RECORDS(4)
   ) u_pipe_event_reg (
     .clk          (clk),
     .rst_n        (rst_n),
     .source_event (pipe_ecc_event),
-    .slc_cfg_event(slc_cfg_event[SLICE_EVT_SF+:2])
+    .slc_cfg_event(slc_cfg_event[SLICE_EVT_SF_CORR+:4])
   );
 
   // ---------------------------------------------------------------------------
@@ -443,7 +454,10 @@ module lhn_slice
     .fab_snp_rsp_valid   (snp_rsp_valid),
     .fab_snp_rsp         (fab_slc_rsp),
     .fab_snp_dat_valid   (trk_dat_valid && trk_fab_dat_ready),
-    .fab_snp_dat         (fab_slc_dat),
+    .fab_snp_dat         (trk_dat),
+    .snp_trk_dat_valid   (snp_trk_dat_valid),
+    .snp_trk_dat         (snp_trk_dat),
+    .trk_snp_dat_ready   (trk_fab_dat_ready),
     .snp_trk_done_valid  (snp_trk_done_valid),
     .snp_trk_done_entry  (snp_trk_done_entry),
     .snp_trk_done_result (snp_trk_done_result),
@@ -481,7 +495,8 @@ module lhn_slice
     .da_cfg_inj_done      (da_inj_done),
     .da_trk_evt_entry     (da_trk_evt_entry),
     .trk_da_evt_fill      (trk_da_evt_fill),
-    .da_cfg_event         (slc_cfg_event[SLICE_EVT_DATA])
+    .da_cfg_corr_event    (slc_cfg_event[SLICE_EVT_DATA_CORR]),
+    .da_cfg_uncorr_event  (slc_cfg_event[SLICE_EVT_DATA_UNCORR])
   );
 
   // ---------------------------------------------------------------------------

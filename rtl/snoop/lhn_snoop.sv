@@ -25,13 +25,18 @@ module lhn_snoop
     input logic          fab_snp_dat_valid,
     input lhn_dati_msg_t fab_snp_dat,
 
-    // Aggregated outcome to the tracker
-    output logic                              snp_trk_done_valid,
-    output logic            [ENTRY_WIDTH-1:0] snp_trk_done_entry,
-    output lhn_snp_result_t                   snp_trk_done_result,
-    output logic          [PORT_ID_WIDTH-1:0] snp_trk_done_port,
+    // Poisoned beats that stand in for an O owner's missing data
+    output logic          snp_trk_dat_valid,
+    output lhn_dati_msg_t snp_trk_dat,
+    input  logic          trk_snp_dat_ready,
 
-    // Responses that match no outstanding snoop
+    // Aggregated outcome to the tracker
+    output logic                                snp_trk_done_valid,
+    output logic            [  ENTRY_WIDTH-1:0] snp_trk_done_entry,
+    output lhn_snp_result_t                     snp_trk_done_result,
+    output logic            [PORT_ID_WIDTH-1:0] snp_trk_done_port,
+
+    // Stray responses and answers that break the snoop table
     output lhn_ras_event_t snp_cfg_event
 );
 
@@ -39,6 +44,7 @@ module lhn_snoop
   localparam int unsigned MsgDepth = 3;
   localparam int unsigned MsgCountWidth = $clog2(MsgDepth + 1);
   localparam int unsigned PortIndexWidth = $clog2(NUM_REQ_PORTS);
+  localparam int unsigned RequestWidth = LINE_ADDR_WIDTH + $bits(lhn_opcode_e);
 
   typedef struct packed {
     lhn_snp_opcode_e            opcode;
@@ -242,22 +248,58 @@ module lhn_snoop
                      (fab_snp_dat.dat.htid[HTID_WIDTH-1:ENTRY_WIDTH] == strap_slice_id);
 
   // ---------------------------------------------------------------------------
+  // Answer checks
+  // ---------------------------------------------------------------------------
+
+  // New states allowed after each snoop. State I is always allowed.
+  function automatic logic state_allowed(input lhn_snp_opcode_e opcode, input lhn_cstate_e state);
+    logic allowed;
+    case (opcode)
+      SNP_FWD_SHARED: allowed = (state == CS_I) || (state == CS_S) || (state == CS_O);
+      SNP_ONCE: allowed = (state == CS_I) || (state == CS_E) || (state == CS_M) || (state == CS_O);
+      SNP_CLEAN: allowed = (state == CS_I) || (state == CS_S) || (state == CS_E);
+      default: allowed = state == CS_I;
+    endcase
+    return allowed;
+  endfunction
+
+  // A disallowed state is taken as I after a snoop that invalidates, and as O
+  // otherwise, which keeps the holder answerable for the line
+  function automatic lhn_cstate_e state_taken(input lhn_snp_opcode_e opcode,
+                                              input lhn_cstate_e state);
+    lhn_cstate_e taken;
+    taken = state;
+    if (!state_allowed(opcode, state)) begin
+      case (opcode)
+        SNP_FWD_SHARED, SNP_ONCE, SNP_CLEAN: taken = CS_O;
+        default:                             taken = CS_I;
+      endcase
+    end
+    return taken;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Aggregation per entry
   // ---------------------------------------------------------------------------
 
-  logic                                 active_q         [NUM_ENTRIES];
-  logic                                 issued_q         [NUM_ENTRIES];
-  lhn_snp_opcode_e                      opcode_q         [NUM_ENTRIES];
-  logic            [ NUM_REQ_PORTS-1:0] primary_q        [NUM_ENTRIES];
-  logic            [ NUM_REQ_PORTS-1:0] pending_q        [NUM_ENTRIES];
-  logic            [ NUM_REQ_PORTS-1:0] holders_q        [NUM_ENTRIES];
-  logic                                 any_data_q       [NUM_ENTRIES];
-  logic                                 forwarded_q      [NUM_ENTRIES];
-  logic                                 dirty_q          [NUM_ENTRIES];
-  logic                                 protocol_err_q   [NUM_ENTRIES];
-  lhn_cstate_e                          owner_state_q    [NUM_ENTRIES];
-  logic            [BeatCountWidth-1:0] beats_due_q      [NUM_ENTRIES];
-  logic            [BeatCountWidth-1:0] beats_seen_q     [NUM_ENTRIES];
+  logic                                 active_q          [NUM_ENTRIES];
+  logic                                 issued_q          [NUM_ENTRIES];
+  lhn_snp_opcode_e                      opcode_q          [NUM_ENTRIES];
+  logic            [ NUM_REQ_PORTS-1:0] primary_q         [NUM_ENTRIES];
+  logic            [ NUM_REQ_PORTS-1:0] pending_q         [NUM_ENTRIES];
+  logic            [ NUM_REQ_PORTS-1:0] holders_q         [NUM_ENTRIES];
+  logic                                 any_data_q        [NUM_ENTRIES];
+  logic                                 forwarded_q       [NUM_ENTRIES];
+  logic                                 dirty_q           [NUM_ENTRIES];
+  logic                                 protocol_err_q    [NUM_ENTRIES];
+  lhn_cstate_e                          owner_state_q     [NUM_ENTRIES];
+  logic                                 owner_dirty_q     [NUM_ENTRIES];
+  logic            [   NUM_ENTRIES-1:0] state_bad;
+  logic            [   NUM_ENTRIES-1:0] owner_missing;
+  logic            [   NUM_ENTRIES-1:0] standin_pending_q;
+  logic            [   NUM_ENTRIES-1:0] standin_take;
+  logic            [BeatCountWidth-1:0] beats_due_q       [NUM_ENTRIES];
+  logic            [BeatCountWidth-1:0] beats_seen_q      [NUM_ENTRIES];
   logic            [   NUM_ENTRIES-1:0] complete;
   logic            [   NUM_ENTRIES-1:0] done_grant;
   logic                                 done_grant_valid;
@@ -273,6 +315,9 @@ module lhn_snoop
     logic is_forward;
     logic data_dirty;
     logic state_en;
+    lhn_snp_opcode_e answered;
+    lhn_cstate_e state;
+    logic data_home;
 
     assign accept = pipe_snp_req_valid && (pipe_snp_req.entry == ENTRY_WIDTH'(entry));
     assign issue_done = msg_pop && (msg_head.entry == ENTRY_WIDTH'(entry));
@@ -288,11 +333,23 @@ module lhn_snoop
     assign to_primary = primary_q[entry][rsp_port];
     assign is_forward = (opcode_q[entry] == SNP_FWD_SHARED) || (opcode_q[entry] == SNP_FWD_UNIQUE);
 
+    // The other holders of a multicast were sent INV
+    assign answered = to_primary ? opcode_q[entry] : SNP_INV;
+    assign state = state_taken(answered, rsp_state);
+    assign state_bad[entry] = respond && !state_allowed(answered, rsp_state);
+
+    // The owner of an O line must send its dirty data home, and poisoned beats
+    // stand in when it does not
+    assign owner_missing[entry] = respond && to_primary && owner_dirty_q[entry] && !rsp_data &&
+                                  ((opcode_q[entry] == SNP_INV_DATA) ||
+                                   (opcode_q[entry] == SNP_CLEAN));
+    assign data_home = rsp_data || owner_missing[entry];
+
     always_comb begin
       case (opcode_q[entry])
-        SNP_INV_DATA, SNP_CLEAN: data_dirty = rsp_data;
-        SNP_ONCE: data_dirty = rsp_data && ((rsp_state == CS_M) || (rsp_state == CS_O));
-        SNP_FWD_SHARED: data_dirty = rsp_state == CS_O;
+        SNP_INV_DATA, SNP_CLEAN: data_dirty = data_home;
+        SNP_ONCE: data_dirty = rsp_data && ((state == CS_M) || (state == CS_O));
+        SNP_FWD_SHARED: data_dirty = state == CS_O;
         default: data_dirty = 1'b0;
       endcase
     end
@@ -311,6 +368,7 @@ module lhn_snoop
         dirty_q[entry]        <= 1'b0;
         protocol_err_q[entry] <= 1'b0;
         owner_state_q[entry]  <= CS_I;
+        owner_dirty_q[entry]  <= 1'b0;
       end else begin
         if (accept || retire) begin
           active_q[entry] <= accept;
@@ -319,8 +377,9 @@ module lhn_snoop
           issued_q[entry] <= issue_done;
         end
         if (accept) begin
-          opcode_q[entry]  <= pipe_snp_req.opcode;
-          primary_q[entry] <= pipe_snp_req.targets;
+          opcode_q[entry]      <= pipe_snp_req.opcode;
+          primary_q[entry]     <= pipe_snp_req.targets;
+          owner_dirty_q[entry] <= pipe_snp_req.owner_dirty;
         end
         if (state_en) begin
           if (accept) begin
@@ -333,8 +392,8 @@ module lhn_snoop
             owner_state_q[entry]  <= CS_I;
           end else begin
             pending_q[entry][rsp_port] <= 1'b0;
-            holders_q[entry][rsp_port] <= rsp_state != CS_I;
-            if (rsp_data) begin
+            holders_q[entry][rsp_port] <= state != CS_I;
+            if (data_home) begin
               any_data_q[entry] <= 1'b1;
             end
             if (rsp_fwd) begin
@@ -346,8 +405,8 @@ module lhn_snoop
             if (to_primary && is_forward && !rsp_data && !rsp_fwd) begin
               protocol_err_q[entry] <= 1'b1;
             end
-            if (to_primary && (rsp_state != CS_I)) begin
-              owner_state_q[entry] <= rsp_state;
+            if (to_primary && (state != CS_I)) begin
+              owner_state_q[entry] <= state;
             end
           end
         end
@@ -362,7 +421,7 @@ module lhn_snoop
       end else begin
         if (accept) begin
           beats_due_q[entry] <= '0;
-        end else if (respond && rsp_data) begin
+        end else if (respond && data_home) begin
           beats_due_q[entry] <= beats_due_q[entry] + BeatCountWidth'(BEATS_PER_LINE);
         end
         if (accept) begin
@@ -394,10 +453,10 @@ module lhn_snoop
       .grant_index(done_grant_index)
   );
 
-  logic                              done_valid_q;
-  logic            [ENTRY_WIDTH-1:0] done_entry_q;
-  lhn_snp_result_t                   done_result_q;
-  lhn_snp_result_t                   done_result_d;
+  logic                                done_valid_q;
+  logic            [  ENTRY_WIDTH-1:0] done_entry_q;
+  lhn_snp_result_t                     done_result_q;
+  lhn_snp_result_t                     done_result_d;
   logic            [PORT_ID_WIDTH-1:0] done_port_d;
   logic            [PORT_ID_WIDTH-1:0] done_port_q;
 
@@ -440,35 +499,144 @@ module lhn_snoop
   assign snp_trk_done_port   = done_port_q;
 
   // ---------------------------------------------------------------------------
-  // Stray responses
+  // Stand-in beats
   // ---------------------------------------------------------------------------
 
-  logic           event_valid_q;
-  lhn_ras_event_t event_d;
-  lhn_ras_event_t event_q;
+  logic                   standin_busy_q;
+  logic [ENTRY_WIDTH-1:0] standin_entry_q;
+  logic                   standin_beat_q;
+  logic                   standin_start;
+  logic [ENTRY_WIDTH-1:0] standin_next;
+  logic                   standin_sent;
 
-  assign rsp_stray = fab_snp_rsp_valid && (fab_snp_rsp.rsp.opcode == RSPI_SNP_RESP) && !(|rsp_hit);
+  // Lowest pending entry first. The beats are rare, so no fairness is needed.
+  always_comb begin
+    standin_next = '0;
+    for (int entry = NUM_ENTRIES - 1; entry >= 0; entry--) begin
+      if (standin_pending_q[entry]) begin
+        standin_next = ENTRY_WIDTH'(entry);
+      end
+    end
+  end
 
-  assign event_d.valid = 1'b1;
-  assign event_d.err_class = ERR_PROTOCOL;
-  assign event_d.syndrome = CAUSE_SNP_RESP_UNEXP;
-  assign event_d.addr = '0;
-  assign event_d.slice = strap_slice_id;
-  assign event_d.set = '0;
-  assign event_d.way = '0;
-  assign event_d.port = fab_snp_rsp.src_port;
-  assign event_d.opcode = lhn_opcode_e'('0);
+  assign standin_start = !standin_busy_q && (standin_pending_q != '0);
+  assign standin_sent  = snp_trk_dat_valid && trk_snp_dat_ready;
+  assign standin_take  = standin_start ? (NUM_ENTRIES'(1) << standin_next) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_valid_q <= 1'b0;
+      standin_pending_q <= '0;
+      standin_busy_q    <= 1'b0;
+      standin_beat_q    <= 1'b0;
     end else begin
-      event_valid_q <= rsp_stray;
+      standin_pending_q <= (standin_pending_q | owner_missing) & ~standin_take;
+      if (standin_start) begin
+        standin_busy_q <= 1'b1;
+        standin_beat_q <= 1'b0;
+      end else if (standin_sent) begin
+        standin_busy_q <= !standin_beat_q;
+        standin_beat_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rsp_stray) begin
+    if (standin_start) begin
+      standin_entry_q <= standin_next;
+    end
+  end
+
+  // The tracker's buffer does not read the source port of a beat
+  always_comb begin
+    snp_trk_dat            = '0;
+    snp_trk_dat.dat.opcode = DAT_SNOOP;
+    snp_trk_dat.dat.htid   = htid_of(strap_slice_id, standin_entry_q);
+    snp_trk_dat.dat.state  = CS_I;
+    snp_trk_dat.dat.beat   = standin_beat_q;
+    snp_trk_dat.dat.poison = 1'b1;
+    snp_trk_dat.dat.be     = '1;
+  end
+
+  assign snp_trk_dat_valid = standin_busy_q;
+
+  // ---------------------------------------------------------------------------
+  // Protocol events
+  // ---------------------------------------------------------------------------
+
+  // The line and opcode of each snooping transaction are kept for its error
+  // records, which therefore leave two cycles after the answer. Stray answers
+  // take the same two cycles, so one record leaves per cycle.
+  logic                                 answer_bad;
+  logic                                 check_valid_q;
+  logic                                 check_stray_q;
+  logic                                 check_state_q;
+  logic                                 check_owner_q;
+  logic           [  PORT_ID_WIDTH-1:0] check_port_q;
+  logic           [   RequestWidth-1:0] request_data;
+  logic           [LINE_ADDR_WIDTH-1:0] request_line;
+  lhn_opcode_e                          request_opcode;
+  logic                                 event_valid_q;
+  lhn_ras_event_t                       event_d;
+  lhn_ras_event_t                       event_q;
+
+  assign rsp_stray  = fab_snp_rsp_valid && (fab_snp_rsp.rsp.opcode == RSPI_SNP_RESP) && !(|rsp_hit);
+  assign answer_bad = (state_bad != '0) || (owner_missing != '0);
+
+  lhn_ram_1r1w #(
+      .WIDTH(RequestWidth),
+      .DEPTH(NUM_ENTRIES)
+  ) u_request_ram (
+      .clk          (clk),
+      .write_enable (pipe_snp_req_valid),
+      .write_mask   (1'b1),
+      .write_address(pipe_snp_req.entry),
+      .write_data   ({pipe_snp_req.line_addr, pipe_snp_req.req_opcode}),
+      .read_enable  (answer_bad),
+      .read_address (rsp_entry),
+      .read_data    (request_data)
+  );
+
+  assign request_line   = request_data[RequestWidth-1:$bits(lhn_opcode_e)];
+  assign request_opcode = lhn_opcode_e'(request_data[$bits(lhn_opcode_e)-1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+      event_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= rsp_stray || answer_bad;
+      event_valid_q <= check_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_stray || answer_bad) begin
+      check_stray_q <= rsp_stray;
+      check_state_q <= state_bad != '0;
+      check_owner_q <= owner_missing != '0;
+      check_port_q  <= fab_snp_rsp.src_port;
+    end
+  end
+
+  // An answer with both errors is one record of two events, named by the state
+  always_comb begin
+    event_d           = '0;
+    event_d.valid     = 1'b1;
+    event_d.err_class = ERR_PROTOCOL;
+    event_d.slice     = strap_slice_id;
+    event_d.port      = check_port_q;
+    if (check_stray_q) begin
+      event_d.syndrome = CAUSE_SNP_RESP_UNEXP;
+    end else begin
+      event_d.syndrome = check_state_q ? CAUSE_BAD_SNP_STATE : CAUSE_OWNER_NO_DATA;
+      event_d.addr     = {request_line, LINE_OFFSET_WIDTH'(0)};
+      event_d.opcode   = request_opcode;
+      event_d.extra    = RAS_EXTRA_WIDTH'(check_state_q && check_owner_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_valid_q) begin
       event_q <= event_d;
     end
   end

@@ -6,22 +6,25 @@
 module lhn_snoop_chk
   import lhn_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic         [SLICE_ID_WIDTH-1:0] strap_slice_id,
-    input logic                              pipe_snp_req_valid,
-    input lhn_snp_req_t                      pipe_snp_req,
-    input logic                              snp_fab_snp_valid,
-    input lhn_snp_msg_t                      snp_fab_snp,
-    input logic                              fab_snp_snp_ready,
-    input logic         [   NUM_ENTRIES-1:0] rsp_hit,
-    input logic         [   ENTRY_WIDTH-1:0] rsp_entry,
-    input logic         [ NUM_REQ_PORTS-1:0] rsp_port_onehot,
-    input logic                              snp_trk_done_valid,
-    input logic         [   ENTRY_WIDTH-1:0] snp_trk_done_entry,
-    input logic                              order_full,
-    input logic                              msg_full,
-    input logic                              read_valid_q
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic          [SLICE_ID_WIDTH-1:0] strap_slice_id,
+    input logic                               pipe_snp_req_valid,
+    input lhn_snp_req_t                       pipe_snp_req,
+    input logic                               snp_fab_snp_valid,
+    input lhn_snp_msg_t                       snp_fab_snp,
+    input logic                               fab_snp_snp_ready,
+    input logic          [   NUM_ENTRIES-1:0] rsp_hit,
+    input logic          [   ENTRY_WIDTH-1:0] rsp_entry,
+    input logic          [ NUM_REQ_PORTS-1:0] rsp_port_onehot,
+    input logic                               snp_trk_done_valid,
+    input logic          [   ENTRY_WIDTH-1:0] snp_trk_done_entry,
+    input logic                               snp_trk_dat_valid,
+    input lhn_dati_msg_t                      snp_trk_dat,
+    input logic                               trk_snp_dat_ready,
+    input logic                               order_full,
+    input logic                               msg_full,
+    input logic                               read_valid_q
 );
 
   // ---------------------------------------------------------------------------
@@ -163,6 +166,22 @@ module lhn_snoop_chk
   assert property (snp_trk_done_valid |-> waiting_q[snp_trk_done_entry] == '0)
   else $error("lhn_snoop entry %0d done with responses missing", snp_trk_done_entry);
 
+  // Stand-in beats
+  a_standin_stable :
+  assert property (snp_trk_dat_valid && !trk_snp_dat_ready |=> snp_trk_dat_valid && $stable(
+      snp_trk_dat
+  ))
+  else $error("lhn_snoop changed a stand-in beat before it was taken");
+
+  a_standin_armed :
+  assert property (snp_trk_dat_valid |-> armed_q[snp_trk_dat.dat.htid[ENTRY_WIDTH-1:0]])
+  else $error("lhn_snoop sent a stand-in beat for an idle entry");
+
+  a_standin_done_after :
+  assert property (snp_trk_dat_valid |-> !(snp_trk_done_valid &&
+                   (snp_trk_done_entry == snp_trk_dat.dat.htid[ENTRY_WIDTH-1:0])))
+  else $error("lhn_snoop finished an entry with stand-in beats still to send");
+
 endmodule
 
 bind lhn_snoop lhn_snoop_chk u_lhn_snoop_chk (
@@ -179,6 +198,9 @@ bind lhn_snoop lhn_snoop_chk u_lhn_snoop_chk (
     .rsp_port_onehot   (NUM_REQ_PORTS'(1) << rsp_port),
     .snp_trk_done_valid(snp_trk_done_valid),
     .snp_trk_done_entry(snp_trk_done_entry),
+    .snp_trk_dat_valid (snp_trk_dat_valid),
+    .snp_trk_dat       (snp_trk_dat),
+    .trk_snp_dat_ready (trk_snp_dat_ready),
     .order_full        (order_full),
     .msg_full          (msg_full),
     .read_valid_q      (read_valid_q)

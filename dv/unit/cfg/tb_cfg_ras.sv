@@ -498,7 +498,15 @@ module tb_cfg_ras;
     record.way       = SF_WAY_WIDTH'($urandom());
     record.port      = PORT_ID_WIDTH'(urand(NUM_PORTS));
     record.opcode    = lhn_opcode_e'(urand(16));
+    record.extra     = (urand(4) == 0) ? RAS_EXTRA_WIDTH'(urand(16)) : '0;
     return record;
+  endfunction
+
+  // Counters stop at all ones
+  function automatic logic [31:0] saturating_add(input logic [31:0] count, input int unsigned add);
+    logic [32:0] sum;
+    sum = {1'b0, count} + 33'(add);
+    return sum[32] ? 32'hFFFF_FFFF : sum[31:0];
   endfunction
 
   // Drives one cycle of events and updates the model as the register map says
@@ -520,10 +528,10 @@ module tb_cfg_ras;
         if (urand(100) < density) begin
           record = random_record(lhn_err_class_e'(urand(NUM_ERR_CLASSES)));
           record.slice = SLICE_ID_WIDTH'(slice);
-          class_added[record.err_class]++;
+          class_added[record.err_class] += 1 + int'(record.extra);
           first[record.err_class].push_back(record);
           if (record.err_class == ERR_PROTOCOL) begin
-            port_added[record.port]++;
+            port_added[record.port] += 1 + int'(record.extra);
           end
         end
         slice_event[slice][source] <= record;
@@ -541,6 +549,7 @@ module tb_cfg_ras;
         record.set   = '0;
         record.way   = '0;
         record.slice = '0;
+        // The extra count of a port record is not read, since the port gives its own count
         class_added[ERR_PROTOCOL] += count;
         port_added[port] += count;
         first[ERR_PROTOCOL].push_back(record);
@@ -550,18 +559,17 @@ module tb_cfg_ras;
     end
     @(negedge clk);
     clear_events();
-    // The records are in the status registers two edges after they are driven
-    @(posedge clk);
-    @(posedge clk);
+    // The records are in the status registers four edges after they are driven
+    repeat (3) @(posedge clk);
     for (int index = 0; index < NUM_ERR_CLASSES; index++) begin
-      model_err_count[index] += 32'(class_added[index]);
+      model_err_count[index] = saturating_add(model_err_count[index], class_added[index]);
       if ((first[index].size() != 0) && !model_status[index]) begin
         model_status[index]  = 1'b1;
         model_capture[index] = first[index];
       end
     end
     for (int index = 0; index < NUM_PORTS; index++) begin
-      model_proto_count[index] += 32'(port_added[index]);
+      model_proto_count[index] = saturating_add(model_proto_count[index], port_added[index]);
     end
   endtask
 
@@ -708,23 +716,26 @@ module tb_cfg_ras;
       drive_events(0);
       record = random_record(lhn_err_class_e'(class_index));
       @(negedge clk);
-      // The setup phase is the cycle the record is driven, so the merged record
-      // reaches the status at the edge that ends the access phase
+      // The setup phase is two cycles after the record is driven, so the merged
+      // record reaches the status at the edge that ends the access phase
+      record.slice = SLICE_ID_WIDTH'(urand(NUM_SLICES));
+      slice_event[record.slice][urand(SLICE_EVT_SOURCES)] <= record;
+      @(negedge clk);
+      clear_events();
+      @(negedge clk);
       psel    = 1'b1;
       penable = 1'b0;
       pwrite  = 1'b1;
       paddr   = AddrErrStatus;
       pwdata  = 32'h7FF;
-      record.slice = SLICE_ID_WIDTH'(urand(NUM_SLICES));
-      slice_event[record.slice][urand(SLICE_EVT_SOURCES)] <= record;
       @(negedge clk);
-      clear_events();
       penable = 1'b1;
       @(negedge clk);
       psel    = 1'b0;
       penable = 1'b0;
       void'(model_write(AddrErrStatus, 32'h7FF));
-      model_err_count[class_index] += 1;
+      model_err_count[class_index] = saturating_add(model_err_count[class_index],
+                                                    1 + int'(record.extra));
       model_status[class_index] = 1'b1;
       model_capture[class_index].push_back(record);
       repeat (2) @(posedge clk);
@@ -734,6 +745,54 @@ module tb_cfg_ras;
       end
       check_read(AddrErrCount + 12'(4 * class_index));
       apb_access(1'b0, AddrId, '0, value, error);
+    end
+  endtask
+
+  // Counters near the top take a cycle of many events and stop at all ones
+  task automatic run_saturation();
+    for (int round = 0; round < 8; round++) begin
+      int             class_index;
+      int             port;
+      int             added;
+      lhn_ras_event_t record;
+      lhn_ras_event_t first       [$];
+      class_index = (round < 4) ? urand(NUM_ERR_CLASSES) : int'(ERR_PROTOCOL);
+      port        = urand(NUM_PORTS);
+      drive_events(0);
+      check_write(AddrErrStatus, 32'h7FF);
+      @(negedge clk);
+      u_dut.err_count_q[class_index] = 32'hFFFF_FFFF - 32'(urand(40));
+      u_dut.proto_count_q[port]      = 32'hFFFF_FFFF - 32'(urand(40));
+      model_err_count[class_index]   = u_dut.err_count_q[class_index];
+      model_proto_count[port]        = u_dut.proto_count_q[port];
+      @(negedge clk);
+      added = 0;
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        for (int source = 0; source < 3; source++) begin
+          record       = random_record(lhn_err_class_e'(class_index));
+          record.slice = SLICE_ID_WIDTH'(slice);
+          record.port  = PORT_ID_WIDTH'(port);
+          record.extra = RAS_EXTRA_WIDTH'(urand(16));
+          added += 1 + int'(record.extra);
+          slice_event[slice][source] <= record;
+          first.push_back(record);
+        end
+      end
+      @(negedge clk);
+      clear_events();
+      repeat (3) @(posedge clk);
+      model_err_count[class_index] = saturating_add(model_err_count[class_index], added);
+      if (class_index == int'(ERR_PROTOCOL)) begin
+        model_proto_count[port] = saturating_add(model_proto_count[port], added);
+      end
+      model_status[class_index]  = 1'b1;
+      model_capture[class_index] = first;
+      check_read(AddrErrCount + 12'(4 * class_index));
+      check_read(AddrProtoCount + 12'(4 * port));
+      check_read(AddrCapture + 12'(16 * class_index + 12));
+      check_write(AddrErrStatus, 32'h7FF);
+      check_write(AddrErrCount + 12'(4 * class_index), 32'h0);
+      check_write(AddrProtoCount + 12'(4 * port), 32'h0);
     end
   endtask
 
@@ -834,6 +893,7 @@ module tb_cfg_ras;
     run_register_map();
     run_events();
     run_clear_race();
+    run_saturation();
     run_injection();
     run_maintenance();
 

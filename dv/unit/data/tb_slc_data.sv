@@ -97,7 +97,8 @@ module tb_slc_data;
   logic                             da_dout_valid;
   lhn_dat_t                         da_dout;
   logic                             dout_da_ready;
-  lhn_ras_event_t                   da_cfg_event;
+  lhn_ras_event_t                   da_cfg_corr_event;
+  lhn_ras_event_t                   da_cfg_uncorr_event;
   logic             [ENTRY_WIDTH-1:0] da_trk_evt_entry;
   lhn_ras_event_t                   trk_da_evt_fill;
   logic                             da_cfg_inj_done;
@@ -127,7 +128,8 @@ module tb_slc_data;
       .dout_da_ready       (dout_da_ready),
       .da_trk_evt_entry    (da_trk_evt_entry),
       .trk_da_evt_fill     (trk_da_evt_fill),
-      .da_cfg_event        (da_cfg_event),
+      .da_cfg_corr_event   (da_cfg_corr_event),
+      .da_cfg_uncorr_event (da_cfg_uncorr_event),
       .da_cfg_inj_done     (da_cfg_inj_done)
   );
 
@@ -196,28 +198,59 @@ module tb_slc_data;
   endfunction
 
   typedef struct packed {
-    lhn_err_class_e           err_class;
-    logic [SLC_SET_WIDTH-1:0] set;
-    logic [SLC_WAY_WIDTH-1:0] way;
+    lhn_err_class_e             err_class;
+    logic [SLC_SET_WIDTH-1:0]   set;
+    logic [SLC_WAY_WIDTH-1:0]   way;
+    logic [RAS_EXTRA_WIDTH-1:0] extra;
+    logic [CodeCheckBits-1:0]   syndrome;
   } event_t;
 
   event_t event_expect[$];
 
-  // An event per beat read with an injected error, uncorrectable ahead of corrected
+  // A beat read counts each word in error in its class and names the lowest
+  // one. Injection inverts data bit 0, and bit 1 as well for a double error.
   task automatic expect_read_event(input int row, input logic [SLC_SET_WIDTH-1:0] set,
                                    input logic [SLC_WAY_WIDTH-1:0] way);
-    bit single;
-    bit double;
-    single = 1'b0;
-    double = 1'b0;
+    int singles;
+    int doubles;
+    singles = 0;
+    doubles = 0;
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-      if (model_inject[row][word] == INJ_SINGLE) single = 1'b1;
-      if (model_inject[row][word] == INJ_DOUBLE) double = 1'b1;
+      if (model_inject[row][word] == INJ_SINGLE) singles++;
+      if (model_inject[row][word] == INJ_DOUBLE) doubles++;
     end
-    if (double) begin
-      event_expect.push_back({ERR_DATA_UNCORR, set, way});
-    end else if (single) begin
-      event_expect.push_back({ERR_DATA_CORR, set, way});
+    if (doubles != 0) begin
+      event_expect.push_back('{ERR_DATA_UNCORR, set, way, RAS_EXTRA_WIDTH'(doubles - 1),
+                               code_syndrome(LaneBits'(3))});
+    end
+    if (singles != 0) begin
+      event_expect.push_back('{ERR_DATA_CORR, set, way, RAS_EXTRA_WIDTH'(singles - 1),
+                               code_syndrome(LaneBits'(1))});
+    end
+  endtask
+
+  task automatic check_event(input lhn_ras_event_t record);
+    int found;
+    found = -1;
+    events_seen++;
+    for (int index = 0; index < event_expect.size(); index++) begin
+      if ((found < 0) && (event_expect[index].err_class == record.err_class) &&
+          (SF_SET_WIDTH'(event_expect[index].set) == record.set) &&
+          (SF_WAY_WIDTH'(event_expect[index].way) == record.way)) begin
+        found = index;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("unexpected event class %0d set %0d way %0d syndrome %h", record.err_class,
+                     record.set, record.way, record.syndrome));
+    end else begin
+      if ((record.extra != event_expect[found].extra) ||
+          (record.syndrome != 8'(event_expect[found].syndrome))) begin
+        fail($sformatf("event class %0d extra %0d syndrome %h, expected extra %0d syndrome %h",
+                       record.err_class, record.extra, record.syndrome, event_expect[found].extra,
+                       event_expect[found].syndrome));
+      end
+      event_expect.delete(found);
     end
   endtask
 
@@ -452,42 +485,15 @@ module tb_slc_data;
       last_progress = cycle;
     end
 
-    if (sweep_active && da_cfg_event.valid) sweep_events.push_back(da_cfg_event);
+    if (sweep_active && da_cfg_corr_event.valid) sweep_events.push_back(da_cfg_corr_event);
+    if (sweep_active && da_cfg_uncorr_event.valid) sweep_events.push_back(da_cfg_uncorr_event);
     if (sweep_active && da_dout_valid && dout_da_ready && !da_dout.beat) begin
       sweep_word0  = da_dout.data[WORD_WIDTH-1:0];
       sweep_poison = da_dout.poison;
     end
 
-    if (da_cfg_event.valid && !ignore_events) begin
-      int found;
-      found = -1;
-      events_seen++;
-      for (int index = 0; index < event_expect.size(); index++) begin
-        if ((found < 0) && (event_expect[index].err_class == da_cfg_event.err_class) &&
-            (SF_SET_WIDTH'(event_expect[index].set) == da_cfg_event.set) &&
-            (SF_WAY_WIDTH'(event_expect[index].way) == da_cfg_event.way)) begin
-          found = index;
-        end
-      end
-      if (found < 0) begin
-        fail($sformatf(
-             "unexpected event class %0d set %0d way %0d syndrome %h",
-             da_cfg_event.err_class,
-             da_cfg_event.set,
-             da_cfg_event.way,
-             da_cfg_event.syndrome
-             ));
-      end else begin
-        event_expect.delete(found);
-      end
-      if ((da_cfg_event.err_class == ERR_DATA_CORR) && !(^da_cfg_event.syndrome)) begin
-        fail("corrected event with an even syndrome");
-      end
-      if ((da_cfg_event.err_class == ERR_DATA_UNCORR) &&
-          ((^da_cfg_event.syndrome) || (da_cfg_event.syndrome == '0))) begin
-        fail("uncorrectable event with an odd or zero syndrome");
-      end
-    end
+    if (da_cfg_uncorr_event.valid && !ignore_events) check_event(da_cfg_uncorr_event);
+    if (da_cfg_corr_event.valid && !ignore_events) check_event(da_cfg_corr_event);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -833,6 +839,118 @@ module tb_slc_data;
     $display("tb_slc_data: %s, %0d single and %0d double errors read", kind, LaneBits, LaneBits);
   endtask
 
+  // Several words of one beat in error: every word counts in its class, and
+  // each class names its lowest word
+  task automatic multi_word_errors();
+    int                          row;
+    int                          macro_row;
+    logic  [BEAT_CODE_WIDTH-1:0] stored;
+    logic  [BEAT_CODE_WIDTH-1:0] flip;
+    logic  [       LaneBits-1:0] lane_flip     [WORDS_PER_BEAT];
+    int unsigned                 reads_before;
+    lhn_ras_event_t              corr;
+    lhn_ras_event_t              uncorr;
+    int                          corr_count;
+    int                          uncorr_count;
+    logic  [  CodeCheckBits-1:0] corr_syndrome;
+    logic  [  CodeCheckBits-1:0] uncorr_syndrome;
+    logic  [ WORDS_PER_BEAT-1:0] saved_poison;
+
+    clean_write = 1'b1;
+    write_line_now(0, 0);
+    drain();
+    clean_write = 1'b0;
+    row         = row_of(line_set[0], line_way[0], 1'b0);
+    macro_row   = int'({line_set[0][SLC_SET_WIDTH-1:BANK_WIDTH], line_way[0], 1'b0});
+    stored      = u_dut.g_bank[0].u_ram.g_flop.memory_q[macro_row];
+
+    for (int pattern = 0; pattern < 3; pattern++) begin
+      // 0: four single errors, 1: doubles in words 1 and 3 and a single in word 2,
+      // 2: a double in word 0 and a single in word 3
+      for (int word = 0; word < WORDS_PER_BEAT; word++) lane_flip[word] = '0;
+      corr_count   = 0;
+      uncorr_count = 0;
+      unique case (pattern)
+        0: begin
+          for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+            lane_flip[word] = LaneBits'(1) << (5 + 17 * word);
+          end
+          corr_count = 4;
+        end
+        1: begin
+          lane_flip[1] = LaneBits'(3) << 30;
+          lane_flip[2] = LaneBits'(1) << 70;
+          lane_flip[3] = LaneBits'(5) << 2;
+          corr_count   = 1;
+          uncorr_count = 2;
+        end
+        default: begin
+          lane_flip[0] = LaneBits'(9);
+          lane_flip[3] = LaneBits'(1) << 64;
+          corr_count   = 1;
+          uncorr_count = 1;
+        end
+      endcase
+      flip = '0;
+      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+        flip[word*WORD_CODE_WIDTH+:LaneBits] = lane_flip[word];
+      end
+
+      u_dut.g_bank[0].u_ram.g_flop.memory_q[macro_row] = stored ^ flip;
+      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+        saved_poison[word] = model_poison[row][word];
+        if ($countones(lane_flip[word]) == 2) begin
+          model_poison[row][word] = 1'b1;
+          model_known[row][word]  = 1'b0;
+        end
+      end
+      ignore_events = 1'b1;
+      sweep_active  = 1'b1;
+      sweep_events.delete();
+      read_force_line = 0;
+      ready_pct       = 100;
+      read_pct        = 100;
+      reads_before    = reads_issued;
+      while (reads_issued == reads_before) step(1'b1, 1'b0, -1);
+      read_force_line = -1;
+      drain();
+      sweep_active  = 1'b0;
+      ignore_events = 1'b0;
+      u_dut.g_bank[0].u_ram.g_flop.memory_q[macro_row] = stored;
+      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+        model_poison[row][word] = saved_poison[word];
+        model_known[row][word]  = 1'b1;
+      end
+
+      corr   = '0;
+      uncorr = '0;
+      foreach (sweep_events[index]) begin
+        if (sweep_events[index].err_class == ERR_DATA_CORR) corr = sweep_events[index];
+        if (sweep_events[index].err_class == ERR_DATA_UNCORR) uncorr = sweep_events[index];
+      end
+      if (sweep_events.size() != int'(corr_count != 0) + int'(uncorr_count != 0)) begin
+        fail($sformatf("pattern %0d: %0d records", pattern, sweep_events.size()));
+      end
+      corr_syndrome   = '0;
+      uncorr_syndrome = '0;
+      for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
+        if ($countones(lane_flip[word]) == 1) corr_syndrome = code_syndrome(lane_flip[word]);
+        if ($countones(lane_flip[word]) == 2) uncorr_syndrome = code_syndrome(lane_flip[word]);
+      end
+      if ((corr_count != 0) &&
+          ((int'(corr.extra) + 1 != corr_count) || (corr.syndrome != 8'(corr_syndrome)))) begin
+        fail($sformatf("pattern %0d: corrected record extra %0d syndrome %h, expected %0d words, %h",
+                       pattern, corr.extra, corr.syndrome, corr_count, corr_syndrome));
+      end
+      if ((uncorr_count != 0) &&
+          ((int'(uncorr.extra) + 1 != uncorr_count) || (uncorr.syndrome != 8'(uncorr_syndrome)))) begin
+        fail($sformatf("pattern %0d: uncorrectable record extra %0d syndrome %h, expected %0d, %h",
+                       pattern, uncorr.extra, uncorr.syndrome, uncorr_count, uncorr_syndrome));
+      end
+    end
+    $display("tb_slc_data: several words in error in one beat, 3 patterns read");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -1031,6 +1149,7 @@ module tb_slc_data;
 
     codeword_sweep(1'b0);
     codeword_sweep(1'b1);
+    multi_word_errors();
 
     $display("tb_slc_data: %0d reads, %0d line writes, %0d masked, %0d poisoned beats, %0d events",
              reads_done, writes_done, merges, poisoned_beats, events_seen);

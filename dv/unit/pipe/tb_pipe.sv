@@ -55,8 +55,10 @@ module tb_pipe;
   logic                                   pipe_da_req_valid;
   lhn_da_req_t                            pipe_da_req;
   logic                                   da_pipe_space;
-  lhn_ras_event_t                         pipe_cfg_sf_event;
-  lhn_ras_event_t                         pipe_cfg_tag_event;
+  lhn_ras_event_t                         pipe_cfg_sf_corr_event;
+  lhn_ras_event_t                         pipe_cfg_sf_uncorr_event;
+  lhn_ras_event_t                         pipe_cfg_tag_corr_event;
+  lhn_ras_event_t                         pipe_cfg_tag_uncorr_event;
   logic             [ SLICE_ID_WIDTH-1:0] strap_slice_id;
   logic                                   pipe_maint_walk_valid;
   lhn_walk_set_t                          unused_walk_set;
@@ -100,8 +102,10 @@ module tb_pipe;
       .da_pipe_space           (da_pipe_space),
       .pipe_maint_walk_valid   (pipe_maint_walk_valid),
       .pipe_maint_walk         (unused_walk_set),
-      .pipe_cfg_sf_event       (pipe_cfg_sf_event),
-      .pipe_cfg_tag_event      (pipe_cfg_tag_event)
+      .pipe_cfg_sf_corr_event  (pipe_cfg_sf_corr_event),
+      .pipe_cfg_sf_uncorr_event(pipe_cfg_sf_uncorr_event),
+      .pipe_cfg_tag_corr_event (pipe_cfg_tag_corr_event),
+      .pipe_cfg_tag_uncorr_event(pipe_cfg_tag_uncorr_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -1430,7 +1434,8 @@ module tb_pipe;
       expect_quiet("no result");
     end
 
-    if (expect_no_ecc && (pipe_cfg_sf_event.valid || pipe_cfg_tag_event.valid))
+    if (expect_no_ecc && (pipe_cfg_sf_corr_event.valid || pipe_cfg_sf_uncorr_event.valid ||
+                          pipe_cfg_tag_corr_event.valid || pipe_cfg_tag_uncorr_event.valid))
       fail("unexpected ECC event");
 
     // Work ends
@@ -1866,8 +1871,10 @@ module tb_pipe;
         pipe_cfg_inj_done_seen  <= 1'b1;
         pipe_cfg_inj_done_count <= pipe_cfg_inj_done_count + 1;
       end
-      if (pipe_cfg_sf_event.valid) sf_events.push_back(pipe_cfg_sf_event);
-      if (pipe_cfg_tag_event.valid) tag_events.push_back(pipe_cfg_tag_event);
+      if (pipe_cfg_sf_uncorr_event.valid) sf_events.push_back(pipe_cfg_sf_uncorr_event);
+      if (pipe_cfg_sf_corr_event.valid) sf_events.push_back(pipe_cfg_sf_corr_event);
+      if (pipe_cfg_tag_uncorr_event.valid) tag_events.push_back(pipe_cfg_tag_uncorr_event);
+      if (pipe_cfg_tag_corr_event.valid) tag_events.push_back(pipe_cfg_tag_corr_event);
     end
   end
 
@@ -1898,7 +1905,7 @@ module tb_pipe;
         fail($sformatf("ECC event class %s, expected %s", ev.err_class.name(), err_class.name()));
         continue;
       end
-      count++;
+      count += 1 + int'(ev.extra);
       if (int'(ev.way) != way) fail($sformatf("ECC event way %0d, expected %0d", ev.way, way));
       if (ev.syndrome != {1'b0, syndrome})
         fail($sformatf("ECC event syndrome %h, expected %h", ev.syndrome, syndrome));

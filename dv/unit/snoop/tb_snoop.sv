@@ -32,6 +32,8 @@ module tb_snoop;
   int unsigned ready_pct;
   int unsigned stray_pct;
   int unsigned request_pct;
+  int unsigned bad_state_pct;
+  int unsigned owner_dirty_pct;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -39,6 +41,8 @@ module tb_snoop;
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("stray_pct=%d", stray_pct)) stray_pct = 3;
     if (!$value$plusargs("request_pct=%d", request_pct)) request_pct = 40;
+    if (!$value$plusargs("bad_state_pct=%d", bad_state_pct)) bad_state_pct = 3;
+    if (!$value$plusargs("owner_dirty_pct=%d", owner_dirty_pct)) owner_dirty_pct = 30;
   end
 
   // ---------------------------------------------------------------------------
@@ -75,6 +79,11 @@ module tb_snoop;
   lhn_rspi_msg_t                     fab_snp_rsp;
   logic                              fab_snp_dat_valid;
   lhn_dati_msg_t                     fab_snp_dat;
+  logic                              snp_trk_dat_valid;
+  lhn_dati_msg_t                     snp_trk_dat;
+  logic                              trk_snp_dat_ready;
+  logic                              bench_dat_valid;
+  lhn_dati_msg_t                     bench_dat;
   logic                              snp_trk_done_valid;
   logic            [ENTRY_WIDTH-1:0] snp_trk_done_entry;
   lhn_snp_result_t                   snp_trk_done_result;
@@ -94,12 +103,21 @@ module tb_snoop;
       .fab_snp_rsp        (fab_snp_rsp),
       .fab_snp_dat_valid  (fab_snp_dat_valid),
       .fab_snp_dat        (fab_snp_dat),
+      .snp_trk_dat_valid  (snp_trk_dat_valid),
+      .snp_trk_dat        (snp_trk_dat),
+      .trk_snp_dat_ready  (trk_snp_dat_ready),
       .snp_trk_done_valid (snp_trk_done_valid),
       .snp_trk_done_entry (snp_trk_done_entry),
       .snp_trk_done_result(snp_trk_done_result),
       .snp_trk_done_port  (snp_trk_done_port),
       .snp_cfg_event      (snp_cfg_event)
   );
+
+  // The slice puts the engine's stand-in beats ahead of the fabric's, and the
+  // engine counts the beats that the tracker takes
+  assign fab_snp_dat_valid = (snp_trk_dat_valid && trk_snp_dat_ready) ||
+                             (bench_dat_valid && !snp_trk_dat_valid);
+  assign fab_snp_dat       = snp_trk_dat_valid ? snp_trk_dat : bench_dat;
 
   // ---------------------------------------------------------------------------
   // Reference model of the requesters' snoop table
@@ -143,6 +161,31 @@ module tb_snoop;
     return answer;
   endfunction
 
+  // New states allowed after each snoop, and the state the home takes for one
+  // that is not allowed
+  function automatic bit state_allowed(input lhn_snp_opcode_e opcode, input lhn_cstate_e state);
+    unique case (opcode)
+      SNP_FWD_SHARED: return state inside {CS_I, CS_S, CS_O};
+      SNP_ONCE:       return state inside {CS_I, CS_E, CS_M, CS_O};
+      SNP_CLEAN:      return state inside {CS_I, CS_S, CS_E};
+      default:        return state == CS_I;
+    endcase
+  endfunction
+
+  function automatic lhn_cstate_e state_taken(input lhn_snp_opcode_e opcode,
+                                              input lhn_cstate_e state);
+    if (state_allowed(opcode, state)) return state;
+    return (opcode inside {SNP_FWD_SHARED, SNP_ONCE, SNP_CLEAN}) ? CS_O : CS_I;
+  endfunction
+
+  function automatic lhn_cstate_e illegal_state(input lhn_snp_opcode_e opcode);
+    lhn_cstate_e state;
+    do begin
+      state = lhn_cstate_e'(below(8));
+    end while (state_allowed(opcode, state));
+    return state;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Scoreboard state per entry
   // ---------------------------------------------------------------------------
@@ -154,6 +197,8 @@ module tb_snoop;
   bit              inv_sent    [Entries];
   bit              rsp_left    [Entries] [Ports];
   int unsigned     beats_left  [Entries];
+  int unsigned     standin_left[Entries];
+  bit              standin_beat[Entries];
   lhn_snp_result_t expected    [Entries];
   longint unsigned settled_at  [Entries];
 
@@ -167,13 +212,20 @@ module tb_snoop;
   item_t rsp_pool[$];
   item_t dat_pool[$];
   bit    beat0_done [Entries][Ports];
+  bit    bad_answer [Entries][Ports];
+  bit    missing_answer [Entries][Ports];
 
   typedef struct packed {
-    logic [PORT_ID_WIDTH-1:0] port;
-    logic [7:0]               syndrome;
-  } stray_t;
+    logic [PORT_ID_WIDTH-1:0]   port;
+    logic [7:0]                 syndrome;
+    logic [PA_WIDTH-1:0]        addr;
+    lhn_opcode_e                opcode;
+    logic [RAS_EXTRA_WIDTH-1:0] extra;
+  } event_want_t;
 
-  stray_t          stray_expect    [$];
+  event_want_t     event_expect    [$];
+  int unsigned     bad_states;
+  int unsigned     owners_missing;
   longint unsigned cycle;
   longint unsigned last_progress;
   int unsigned     errors;
@@ -182,12 +234,14 @@ module tb_snoop;
   int unsigned     strays;
   int unsigned     protocol_errors;
   int unsigned     two_message;
+  bit              bench_held;
 
   function automatic bit all_delivered(input int entry);
     for (int port = 0; port < Ports; port++) begin
       if (rsp_left[entry][port]) return 1'b0;
     end
-    return (beats_left[entry] == 0) && ((request[entry].targets == '0) || primary_sent[entry]) &&
+    return (beats_left[entry] == 0) && (standin_left[entry] == 0) &&
+           ((request[entry].targets == '0) || primary_sent[entry]) &&
            ((request[entry].inv_targets == '0) || inv_sent[entry]);
   endfunction
 
@@ -220,7 +274,9 @@ module tb_snoop;
     int unsigned     owner;
 
     req.entry       = ENTRY_WIDTH'(entry);
+    req.req_opcode  = lhn_opcode_e'(below(16));
     req.opcode      = lhn_snp_opcode_e'(below(6));
+    req.owner_dirty = chance(owner_dirty_pct);
     req.line_addr   = {10'(rand32()), rand32()};
     req.fwd_port    = PORT_ID_WIDTH'(below(17));
     req.fwd_txn_id  = TXN_ID_WIDTH'(below(64));
@@ -259,30 +315,49 @@ module tb_snoop;
     result.owner_state  = CS_I;
     result.holders_left = '0;
     beats_left[entry]   = 0;
+    standin_left[entry] = 0;
+    standin_beat[entry] = 1'b0;
 
     for (int port = 0; port < Ports; port++) begin
       rsp_left[entry][port]   = 1'b0;
       beat0_done[entry][port] = 1'b0;
       answer[entry][port]     = '0;
       if (req.targets[port] || req.inv_targets[port]) begin
-        answer_t reply;
-        reply = snoop_answer(req.targets[port] ? req.opcode : SNP_INV, prior[port]);
+        answer_t         reply;
+        lhn_snp_opcode_e answered;
+        lhn_cstate_e     taken;
+        bit              bad_state;
+        bit              owner_missing;
+        answered = req.targets[port] ? req.opcode : SNP_INV;
+        reply    = snoop_answer(answered, prior[port]);
+        if (chance(bad_state_pct)) reply.next = illegal_state(answered);
+        taken         = state_taken(answered, reply.next);
+        bad_state     = !state_allowed(answered, reply.next);
+        owner_missing = req.targets[port] && req.owner_dirty && !reply.data &&
+                        (req.opcode inside {SNP_INV_DATA, SNP_CLEAN});
         answer[entry][port] = reply;
         rsp_left[entry][port] = 1'b1;
-        result.any_data |= reply.data;
+        result.any_data |= reply.data || owner_missing;
         result.forwarded |= reply.fwd;
-        if (reply.next != CS_I) result.holders_left[port] = 1'b1;
+        if (taken != CS_I) result.holders_left[port] = 1'b1;
         if (reply.data) beats_left[entry] += BEATS_PER_LINE;
+        if (owner_missing) standin_left[entry] += BEATS_PER_LINE;
         if (req.targets[port]) begin
-          if ((prior[port] inside {CS_M, CS_O}) &&
-              (reply.data || (req.opcode == SNP_FWD_SHARED))) begin
-            result.dirty = 1'b1;
-          end
+          unique case (req.opcode)
+            SNP_INV_DATA, SNP_CLEAN: result.dirty |= reply.data || owner_missing;
+            SNP_ONCE: result.dirty |= reply.data && (taken inside {CS_M, CS_O});
+            SNP_FWD_SHARED: result.dirty |= taken == CS_O;
+            default: ;
+          endcase
           if ((req.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE}) && !reply.data && !reply.fwd) begin
             result.protocol_err = 1'b1;
           end
-          if (reply.next != CS_I) result.owner_state = reply.next;
+          if (taken != CS_I) result.owner_state = taken;
         end
+        bad_answer[entry][port]     = bad_state;
+        missing_answer[entry][port] = owner_missing;
+        if (bad_state) bad_states++;
+        if (owner_missing) owners_missing++;
       end
     end
 
@@ -414,8 +489,8 @@ module tb_snoop;
 
     pipe_snp_req_valid <= 1'b0;
     fab_snp_rsp_valid  <= 1'b0;
-    fab_snp_dat_valid  <= 1'b0;
     fab_snp_snp_ready  <= chance(ready_pct);
+    trk_snp_dat_ready  <= chance(ready_pct);
 
     // New snoop request for an idle entry
     if ((issued < requests_total) && chance(request_pct)) begin
@@ -452,7 +527,8 @@ module tb_snoop;
         stray.src_port         = PORT_ID_WIDTH'(port);
         fab_snp_rsp_valid <= 1'b1;
         fab_snp_rsp       <= stray;
-        stray_expect.push_back({PORT_ID_WIDTH'(port), CAUSE_SNP_RESP_UNEXP});
+        event_expect.push_back('{PORT_ID_WIDTH'(port), CAUSE_SNP_RESP_UNEXP, '0, lhn_opcode_e'('0),
+                                 '0});
         strays++;
         index = -1;
       end
@@ -471,11 +547,27 @@ module tb_snoop;
       fab_snp_rsp_valid <= 1'b1;
       fab_snp_rsp       <= message;
       rsp_left[item.entry][item.port] = 1'b0;
+      if (bad_answer[item.entry][item.port] || missing_answer[item.entry][item.port]) begin
+        event_expect.push_back('{
+            PORT_ID_WIDTH'(item.port),
+            bad_answer[item.entry][item.port] ? CAUSE_BAD_SNP_STATE : CAUSE_OWNER_NO_DATA,
+            {request[item.entry].line_addr, LINE_OFFSET_WIDTH'(0)},
+            request[item.entry].req_opcode,
+            RAS_EXTRA_WIDTH'(bad_answer[item.entry][item.port] &&
+                             missing_answer[item.entry][item.port])
+        });
+      end
       if (all_delivered(int'(item.entry))) settled_at[item.entry] = cycle;
     end
 
-    // One data beat per cycle, mixed with write beats that must not count
-    index = pick_item(dat_pool, 1'b1);
+    // One data beat per cycle, mixed with write beats that must not count. A
+    // beat that lost its cycle to a stand-in beat is offered again.
+    if (bench_dat_valid && bench_held) begin
+      index = -1;
+    end else begin
+      bench_dat_valid <= 1'b0;
+      index = pick_item(dat_pool, 1'b1);
+    end
     if (index >= 0) begin
       item_t         item;
       lhn_dati_msg_t beat;
@@ -488,21 +580,55 @@ module tb_snoop;
       beat.dat.be     = '1;
       beat.dat.data   = {8{rand32()}};
       beat.src_port   = PORT_ID_WIDTH'(item.port);
-      fab_snp_dat_valid <= 1'b1;
-      fab_snp_dat       <= beat;
+      bench_dat_valid <= 1'b1;
+      bench_dat       <= beat;
       beats_left[item.entry]--;
       if (!item.beat) beat0_done[item.entry][item.port] = 1'b1;
       if (all_delivered(int'(item.entry))) settled_at[item.entry] = cycle;
-    end else if (chance(10)) begin
+    end else if (!(bench_dat_valid && bench_held) && chance(10)) begin
       lhn_dati_msg_t beat;
       beat            = '0;
       beat.dat.opcode = chance(50) ? DAT_WRITE : DAT_FWD;
       beat.dat.htid   = {Slice, ENTRY_WIDTH'(below(Entries))};
       beat.dat.beat   = 1'(below(2));
       beat.src_port   = PORT_ID_WIDTH'(below(Ports));
-      fab_snp_dat_valid <= 1'b1;
-      fab_snp_dat       <= beat;
+      bench_dat_valid <= 1'b1;
+      bench_dat       <= beat;
     end
+  endtask
+
+  task automatic check_event();
+    event_want_t want;
+    if (event_expect.size() == 0) begin
+      fail("event without a stray or faulty response");
+      return;
+    end
+    want = event_expect.pop_front();
+    if ((snp_cfg_event.err_class != ERR_PROTOCOL) || (snp_cfg_event.port != want.port) ||
+        (snp_cfg_event.syndrome != want.syndrome) || (snp_cfg_event.slice != Slice) ||
+        (snp_cfg_event.addr != want.addr) || (snp_cfg_event.opcode != want.opcode) ||
+        (snp_cfg_event.extra != want.extra)) begin
+      fail($sformatf("event %p, expected %p", snp_cfg_event, want));
+    end
+  endtask
+
+  // Stand-in beats, beat 0 then beat 1 of an entry whose O owner sent no data
+  task automatic check_standin();
+    int entry;
+    entry = int'(snp_trk_dat.dat.htid[ENTRY_WIDTH-1:0]);
+    if ((snp_trk_dat.dat.htid[HTID_WIDTH-1:ENTRY_WIDTH] != Slice) || !active[entry] ||
+        (standin_left[entry] == 0)) begin
+      fail($sformatf("stand-in beat for entry %0d that expects none", entry));
+      return;
+    end
+    if ((snp_trk_dat.dat.opcode != DAT_SNOOP) || !snp_trk_dat.dat.poison ||
+        (snp_trk_dat.dat.data != '0) || (snp_trk_dat.dat.be != '1) ||
+        (snp_trk_dat.dat.beat != standin_beat[entry])) begin
+      fail($sformatf("stand-in beat %p for entry %0d", snp_trk_dat.dat, entry));
+    end
+    standin_beat[entry] = !standin_beat[entry];
+    standin_left[entry]--;
+    if (all_delivered(entry)) settled_at[entry] = cycle;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -517,9 +643,12 @@ module tb_snoop;
     fab_snp_snp_ready  = 1'b0;
     fab_snp_rsp_valid  = 1'b0;
     fab_snp_rsp        = '0;
-    fab_snp_dat_valid  = 1'b0;
-    fab_snp_dat        = '0;
+    bench_dat_valid    = 1'b0;
+    bench_dat          = '0;
+    trk_snp_dat_ready  = 1'b0;
     cycle              = 0;
+    bad_states         = 0;
+    owners_missing     = 0;
     last_progress      = 0;
     errors             = 0;
     issued             = 0;
@@ -541,23 +670,11 @@ module tb_snoop;
       @(posedge clk);
       cycle++;
 
+      bench_held = snp_trk_dat_valid;
       if (snp_fab_snp_valid && fab_snp_snp_ready) take_message();
       if (snp_trk_done_valid) check_done();
-      if (snp_cfg_event.valid) begin
-        if (stray_expect.size() == 0) begin
-          fail("event without a stray response");
-        end else begin
-          stray_t want;
-          want = stray_expect.pop_front();
-          if ((snp_cfg_event.err_class != ERR_PROTOCOL) || (snp_cfg_event.port != want.port) ||
-              (snp_cfg_event.syndrome != want.syndrome) || (snp_cfg_event.slice != Slice)) begin
-            fail(
-                $sformatf(
-                "stray event %p, expected port %0d cause %h", snp_cfg_event, want.port, want.syndrome
-                ));
-          end
-        end
-      end
+      if (snp_trk_dat_valid && trk_snp_dat_ready) check_standin();
+      if (snp_cfg_event.valid) check_event();
 
       for (int entry = 0; entry < Entries; entry++) begin
         if (active[entry] && (settled_at[entry] != 0) && (cycle > settled_at[entry] + 64'(DoneTimeout))) begin
@@ -580,12 +697,21 @@ module tb_snoop;
       if (errors > 20) break;
     end
 
-    repeat (4) @(posedge clk);
-    if (stray_expect.size() != 0)
-      fail($sformatf("%0d stray responses not logged", stray_expect.size()));
+    // Records leave two cycles after the answer that the last step drove
+    repeat (4) begin
+      @(posedge clk);
+      if (snp_cfg_event.valid) check_event();
+      pipe_snp_req_valid <= 1'b0;
+      fab_snp_rsp_valid  <= 1'b0;
+      bench_dat_valid    <= 1'b0;
+    end
+    if (event_expect.size() != 0)
+      fail($sformatf("%0d stray or faulty responses not logged", event_expect.size()));
 
     $display("tb_snoop: %0d snoops, %0d with two messages, %0d protocol errors, %0d strays",
              completed, two_message, protocol_errors, strays);
+    $display("tb_snoop: %0d answers with a disallowed state, %0d owners without data",
+             bad_states, owners_missing);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

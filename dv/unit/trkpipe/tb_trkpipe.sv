@@ -70,8 +70,10 @@ module tb_trkpipe;
   logic                                   pipe_da_req_valid;
   lhn_da_req_t                            pipe_da_req;
   logic                                   da_pipe_space;
-  lhn_ras_event_t                         pipe_cfg_sf_event;
-  lhn_ras_event_t                         pipe_cfg_tag_event;
+  lhn_ras_event_t                         pipe_cfg_sf_corr_event;
+  lhn_ras_event_t                         pipe_cfg_sf_uncorr_event;
+  lhn_ras_event_t                         pipe_cfg_tag_corr_event;
+  lhn_ras_event_t                         pipe_cfg_tag_uncorr_event;
   logic                                   walk_armed;
   logic                                   walk_valid;
   logic             [LINE_ADDR_WIDTH-1:0] walk_line;
@@ -164,8 +166,10 @@ module tb_trkpipe;
       .pipe_da_req_valid       (pipe_da_req_valid),
       .pipe_da_req             (pipe_da_req),
       .da_pipe_space           (da_pipe_space),
-      .pipe_cfg_sf_event       (pipe_cfg_sf_event),
-      .pipe_cfg_tag_event      (pipe_cfg_tag_event)
+      .pipe_cfg_sf_corr_event  (pipe_cfg_sf_corr_event),
+      .pipe_cfg_sf_uncorr_event(pipe_cfg_sf_uncorr_event),
+      .pipe_cfg_tag_corr_event (pipe_cfg_tag_corr_event),
+      .pipe_cfg_tag_uncorr_event(pipe_cfg_tag_uncorr_event)
   );
 
   // ---------------------------------------------------------------------------
