@@ -362,7 +362,13 @@ vector, counts DAT_SNOOP beats for the responses that announced data, and
 reports to the tracker once every answer and beat is in: whether data came
 home, whether data was forwarded, whether it was dirty, the state reported
 by the snooped owner, the holders left, and a protocol error for a forward
-or ONCE answered without data.
+or ONCE answered without data. It also checks each answer's new state
+against the snoop that the port was sent, and, for a line recorded O, that
+the owner sent its data home. When the owner did not, the engine feeds two
+poisoned beats of its own into the tracker's line buffer ahead of the
+fabric's beats, so the transaction completes with defined, poisoned data.
+It keeps each transaction's line and opcode in a small RAM for the error
+records, which leave two cycles after the answer.
 
 Data path
 ---------

@@ -84,9 +84,11 @@ each.
        simulation only. The issue job uses the low three set bits, and the
        walk inputs of its harness are left free.
    * - 6
-     - Several ways or words in error in one read count as one event
-     - The pipeline reports one SF and one tag record per pass, and the data
-       array one record per beat. Found by reading the RTL.
+     - The per-way and per-word error counts are checked by unit benches only
+     - Every SF way, tag way and data word in error is now counted, in both
+       classes of one read, as the specification requires. The data array
+       and configuration benches check the counts and the saturation, but no
+       top-level test yet reads several ways or words in error at once.
    * - 7
      - lat_forward meets its 8-cycle limit with no margin
      - The registered fabric outputs added one cycle. It measured 8 cycles
@@ -103,11 +105,11 @@ each.
        reference model no longer tracked. It was taken back and not
        debugged.
    * - 9
-     - Rows W3, R8, B2 and I2 assume that an O owner answers INV_DATA with
-       data
-     - An owner that breaks the protocol and answers without data is not
-       detected, and the bytes not written are stored undefined rather than
-       poisoned. Found by reasoning.
+     - The OWNER_NO_DATA outcomes are checked by the snoop engine's bench only
+     - An O owner that answers INV_DATA or CLEAN without data is now logged,
+       and poisoned beats stand in for its data. No top-level test yet makes
+       a requester break the protocol in this way, so the outcomes of rows
+       R8, W3, A3, B2, I2 and C2 are not checked end to end.
    * - 10
      - Rows W2 to W4, W6, A2 to A4, I1 and I2 write their SF way invalid at
        lookup
@@ -127,12 +129,15 @@ each.
        debugged. The I/O port never reads the HTID of a DAT out beat.
    * - 12
      - The testbench checks some RAS fields for consistency only
-     - The specification does not say which bits an injection inverts or
-       which SLC way a line takes, so the syndrome of an injection and the
-       SLC way of a capture are checked only against the code and against
-       each other. rand_errors bounds the counts of SF and tag injections
-       but not of data injections, whose words can be overwritten whole
-       without a read. Random double-bit injections are not modelled.
+     - The specification now gives the bits that an injection inverts (code
+       data bit 0, and bit 1 for a double error, so syndromes 0x07 and 0x0C),
+       the pass that first reads an injected entry, the event of each class
+       and the OPCODE of an unsplit I/O burst, and the testbench does not
+       yet check them exactly. It leaves free which SLC way a line takes, so
+       the SLC way of a capture is checked only against other fields.
+       rand_errors bounds the counts of SF and tag injections but not of data
+       injections, whose words can be overwritten whole without a read.
+       Random double-bit injections are not modelled.
    * - 13
      - The reference model accepts an early partial write over an owner
        only for I/O writes
@@ -140,9 +145,10 @@ each.
        requester-port partial write seen the same way by an I/O read would
        be flagged falsely. Not seen in any run.
    * - 14
-     - No port checks that a snoop answer's new state is a legal value
-     - An illegal value reaches the default arm of the pipeline's decision
-       on the holder's reported state. Found by coverage.
+     - The BAD_SNP_STATE check is covered by the snoop engine's bench only
+     - The snoop engine now checks each answer's new state against its snoop
+       and takes a disallowed one as the specification gives. No top-level
+       requester model sends a disallowed state yet.
    * - 15
      - The footprint generator FP_SAME_SLC_SET of the testbench gives 8
        distinct lines where 24 are asked for
