@@ -2009,6 +2009,11 @@ PROTO_COUNT[p] counts the protocol errors attributed to port p, whether
 detected by the port or by a slice. It has the same width, saturation and
 clearing as ERR_COUNT.
 
+An event is counted, captured and shown in ERR_STATUS within 16 cycles after
+the message that reports it leaves the block, or after the event itself when
+no message reports it. Software and testbenches must therefore allow that
+time before they read the registers of an event.
+
 The capture block of class c holds the first event of the class that occurred
 while CAPTURE_INFO[c].VALID was 0. It is loaded, and VALID is set, together
 with ERR_STATUS bit c. It holds until software clears ERR_STATUS bit c,

@@ -15,8 +15,7 @@ Present state
 
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
-top-level test but dt_read_once_reuse (issue 11) and the four register tests
-of issue 17 passes in both simulators,
+top-level test but dt_read_once_reuse (issue 11) passes in both simulators,
 and the whole design passes ``make lint``, ``make elab``, ``make formal``
 and ``make mutants``. ``make coverage`` meets its line and branch targets,
 and the cover points that no test reaches yet are listed below. The other
@@ -163,13 +162,3 @@ each.
        the captures, counters and interrupt, but the plan's sweeps over
        every array and slice mask, the ARM self-clear and every interrupt
        enable are not run.
-   * - 17
-     - perr_request, reg_access_types, reg_capture_clear and err_protocol
-       fail in both simulators
-     - Each reads PROTO_COUNT as soon as the requester has received ERROR
-       and expects the error counted. The error records now pass two more
-       register stages on their way to the counters, added so that the sums
-       of several events per cycle meet the clock, and the count comes
-       later. Every error is still counted (the next read shows it). The
-       specification gives no latency from an error to its registers, so
-       the tests are to wait for the count rather than assume one.

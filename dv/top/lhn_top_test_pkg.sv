@@ -13,6 +13,10 @@ package lhn_top_test_pkg;
   import lhn_env_pkg::*;
   import lhn_tb_secded_pkg::*;
 
+  // An event reaches its counters, capture and status bit within this many
+  // cycles of the message that reports it
+  localparam int LOG_LATENCY = 16;
+
   // Arrays of the ECC classes, each with its own code
   typedef enum int {
     ECC_SF   = 0,
@@ -2484,6 +2488,7 @@ package lhn_top_test_pkg;
       o = env.rn[4].issue_raw(req, 1'b1);
       env.wait_op(o);
       check(o.got_error, "opcode 4'hB not answered ERROR");
+      await_log();
       read_reg(proto_count(4), later);
       check(later == earlier + 1, $sformatf("PROTO_COUNT[4] %0d -> %0d", earlier, later));
       exp = capture_of(longint'(req.addr), 0, 0, 1'b0, 4, 'hB, 'h01);
@@ -2504,6 +2509,7 @@ package lhn_top_test_pkg;
       setup(line, "UM");
       read_reg(proto_count(1), earlier);
       perr_read_from_owner(line);
+      await_log();
       read_reg(proto_count(1), later);
       check(later == earlier + 1, $sformatf("PROTO_COUNT[1] %0d -> %0d", earlier, later));
       exp = capture_of(longint'(lhn_addr_of(line)), slice_of_l(line), 0, 1'b0, 1, int'(OP_RD_SHARED), 'h09);
@@ -2527,6 +2533,7 @@ package lhn_top_test_pkg;
       env.io.submit(b);
       env.wait_burst(b);
       check(b.slverr, "illegal I/O burst not answered SLVERR");
+      await_log();
       read_reg(proto_count(IO_PORT_ID), later);
       check(later == earlier + 1, $sformatf("PROTO_COUNT[16] %0d -> %0d", earlier, later));
       exp = capture_of(longint'(b.addr), 0, 0, 1'b0, IO_PORT_ID, -1, 'h0C);
@@ -2537,6 +2544,10 @@ package lhn_top_test_pkg;
     // -------------------------------------------------------------------------
     // Protocol errors
     // -------------------------------------------------------------------------
+
+    task await_log();
+      env.wait_cycles(LOG_LATENCY);
+    endtask
 
     task read_counter(bit [APB_ADDR_WIDTH-1:0] addr, output bit [31:0] value);
       bit err;
@@ -2567,6 +2578,7 @@ package lhn_top_test_pkg;
         env.wait_op(o);
         check(o.got_error, $sformatf("cause %02h: no RSPO_ERROR", cause));
       end
+      await_log();
       read_counter(proto_count(port), after_count);
       check(after_count == before_count + 1, $sformatf("cause %02h: PROTO_COUNT[%0d] %0d -> %0d", cause, port,
                                                        before_count, after_count));
@@ -2904,6 +2916,7 @@ package lhn_top_test_pkg;
         env.apb_write(REG_ERR_STATUS, 32'(1) << ERR_PROTOCOL, err);
         env.wait_op(o);
         check(o.got_error, $sformatf("delay %0d: no RSPO_ERROR", delay));
+        await_log();
         read_counter(proto_count(2), after_count);
         check(after_count == before_count + 1, $sformatf("delay %0d: PROTO_COUNT[2] %0d -> %0d", delay,
                                                          before_count, after_count));
