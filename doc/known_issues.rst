@@ -129,11 +129,11 @@ each.
        debugged. The I/O port never reads the HTID of a DAT out beat.
    * - 12
      - The testbench checks some RAS fields for consistency only
-     - The specification now gives the bits that an injection inverts (code
-       data bit 0, and bit 1 for a double error, so syndromes 0x07 and 0x0C),
-       the pass that first reads an injected entry, the event of each class
-       and the OPCODE of an unsplit I/O burst, and the testbench does not
-       yet check them exactly. It leaves free which SLC way a line takes, so
+     - The injected syndromes, the MEM_READ and POISON_WR event units and
+       the capture of an illegal I/O burst are checked exactly, but the
+       pass that first reads an injected entry is not. The error class tests
+       accept either of two candidate readers for the capture's ADDR and
+       PORT. The specification leaves free which SLC way a line takes, so
        the SLC way of a capture is checked only against other fields.
        rand_errors bounds the counts of SF and tag injections but not of data
        injections, whose words can be overwritten whole without a read.
@@ -145,10 +145,13 @@ each.
        requester-port partial write seen the same way by an I/O read would
        be flagged falsely. Not seen in any run.
    * - 14
-     - The BAD_SNP_STATE check is covered by the snoop engine's bench only
-     - The snoop engine now checks each answer's new state against its snoop
-       and takes a disallowed one as the specification gives. No top-level
-       requester model sends a disallowed state yet.
+     - Some snoop answer errors are run in the snoop engine's bench only
+     - perr_bad_snp_state covers FWD_SHARED and INV, and perr_owner_no_data
+       rows R8, W3, A3 and I2. BAD_SNP_STATE on FWD_UNIQUE, INV_DATA, ONCE
+       and CLEAN, an answer with both errors, and OWNER_NO_DATA in rows B2
+       and C2 are not run at the top level. In row C2 the owner keeps an S
+       copy whose data differs from the poisoned line at home, which the
+       requester model does not yet allow for.
    * - 15
      - The footprint generator FP_SAME_SLC_SET of the testbench gives 8
        distinct lines where 24 are asked for
@@ -156,8 +159,8 @@ each.
        varies. No test uses it. dr4_wb_victim_same_set computes its own
        addresses.
    * - 16
-     - Three register tests of the plan are not written (reg_inject,
-       reg_capture_hold and reg_irq)
+     - Two register tests of the plan are not written (reg_inject and
+       reg_irq)
      - The error class tests inject through the same registers and read
        the captures, counters and interrupt, but the plan's sweeps over
        every array and slice mask, the ARM self-clear and every interrupt

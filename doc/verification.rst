@@ -333,6 +333,14 @@ message changes no line. The tests are given in the following table.
    * - perr_once_no_data
      - FWD_NO_DATA for the ONCE of an I/O read
      - known issue
+   * - perr_bad_snp_state
+     - BAD_SNP_STATE on FWD_SHARED (answered E and 7) and on INV (answered
+       S and 5), with a later request that relies on the replacement state
+     - passes
+   * - perr_owner_no_data
+     - OWNER_NO_DATA in rows R8, W3, A3 and I2, with the poisoned stand-in
+       data read back
+     - passes
 
 Registers and RAS
 -----------------
@@ -355,9 +363,11 @@ The register and RAS tests are given in the following table.
        correction, capture, counters, ARM self-clear
      - not written
    * - reg_capture_hold
-     - Capture holds the first error until its status bit is cleared, event
-       and clear in the same cycle
-     - not written
+     - A MEM_READ capture holds the first error through a second event and
+       writes of the other status bits and of the counter, and is loaded
+       again once its status bit is cleared. The event and clear in the
+       same cycle are run by reg_capture_clear.
+     - passes
    * - reg_irq
      - Interrupt from each status bit, enables, master enable
      - not written
@@ -368,10 +378,10 @@ The register and RAS tests are given in the following table.
    * - reg_access_types
      - Writes to the read-only registers, the maintenance registers read
        back, a write that clears PROTO_COUNT
-     - passes in the second simulator
+     - passes
    * - reg_capture_clear
      - Clearing writes swept across the cycle of a protocol error
-     - passes in the second simulator
+     - passes
    * - reg_maint_before_init
      - START during initialization refused
      - passes in the second simulator
@@ -379,9 +389,9 @@ The register and RAS tests are given in the following table.
 Each error class is provoked by its own test, which reads ERR_STATUS,
 IRQ_STATUS, ``hn_irq``, ERR_COUNT and the capture block over APB, checks
 that a second event leaves the capture unchanged, and clears the status and
-the counter. The syndrome of an ECC class must be one that the array's
-Hsiao code gives for one flipped bit of a code word (two for an
-uncorrectable error), computed by the testbench's own encoder. The captured
+the counter. The syndrome of an injected ECC error must be the column of
+code data bit 0 in the testbench's own Hsiao encoder of the array, XORed
+with that of bit 1 for a double error. The captured
 way is checked where the architecture fixes it: a line takes the lowest
 invalid way of an empty SF set, and a dirty writeback that hits the SLC is
 written into the way of the line's tag. An entry or word that stays in
@@ -408,6 +418,11 @@ status bit is cleared. The tests are given in the following table.
        data, so the read returns the value in memory. In the correctable
        case a data injection into a dirty writeback that hits the line is
        captured in the tag's way.
+     - passes
+   * - err_two_sf_ways
+     - Corrected injections into SF ways 0 and 1 of one set. An I/O read of
+       the set must count twice as many events as with way 0 alone, and
+       capture way 0.
      - passes
    * - err_data_corr, err_data_uncorr
      - Injection into the data of a dirty writeback, then reads. The

@@ -53,6 +53,9 @@ class lhn_ref_home;
   int           allow_ack[NUM_REQ_PORTS];
   int           allow_snp_resp[NUM_REQ_PORTS];
 
+  // Snoop answer errors found, in order
+  lhn_snp_error snp_errors[$];
+
   // Counts
   int           serial;
   int           act_serial;
@@ -76,6 +79,7 @@ class lhn_ref_home;
     lines.delete();
     foreach (by_id[p, i]) by_id[p][i] = null;
     foreach (port_err_q[p]) port_err_q[p].delete();
+    snp_errors.delete();
     foreach (snoop_out[p]) snoop_out[p].delete();
     foreach (wait_ack[p]) wait_ack[p].delete();
     foreach (wait_wdata[p]) wait_wdata[p].delete();
@@ -630,6 +634,59 @@ class lhn_ref_home;
     check_consistent(a);
   endfunction
 
+  // New states that an answer may report for its snoop
+  function bit snp_state_allowed(lhn_snp_opcode_e op, lhn_cstate_e state);
+    case (op)
+      SNP_FWD_SHARED: return state == CS_I || state == CS_S || state == CS_O;
+      SNP_ONCE:       return state == CS_I || state == CS_E || state == CS_M || state == CS_O;
+      SNP_CLEAN:      return state == CS_I || state == CS_S || state == CS_E;
+      default:        return state == CS_I;
+    endcase
+  endfunction
+
+  // Opcode of the transaction that sent a snoop, or -1 for an I/O write
+  // whose opcode the reference does not know
+  function int act_opcode(lhn_ref_act a);
+    if (a.txn != null) return int'(a.txn.op);
+    if (a.kind == AK_IO_WRITE || a.kind == AK_UNKNOWN) return -1;
+    return int'(a.op);
+  endfunction
+
+  function bit is_o_owner(lhn_ref_act a, lhn_laddr_t line, int port);
+    lhn_ref_line rec;
+    foreach (a.worlds[i]) begin
+      if (a.worlds[i].view.sf == SF_O && a.worlds[i].view.owner == port) return 1'b1;
+    end
+    rec = get_line(line);
+    return !a.worlds_built && rec.view.sf == SF_O && rec.view.owner == port;
+  endfunction
+
+  // Snoop answer errors. A disallowed state is taken as I or O, and an O
+  // owner that answers INV_DATA or CLEAN without data is taken as having
+  // sent two poisoned beats of zero.
+  function void screen_answer(int port, lhn_ref_snoop sn);
+    lhn_snp_error e;
+    e        = new();
+    e.port   = port;
+    e.line   = sn.line;
+    e.opcode = act_opcode(sn.act);
+    e.cycle  = lhn_clock::now;
+    if (!snp_state_allowed(sn.msg.opcode, sn.rsp.new_state)) begin
+      e.cause = PERR_BAD_SNP_STATE;
+      snp_errors.push_back(e);
+      e = e.copy();
+      sn.rsp.new_state = (sn.msg.opcode inside {SNP_FWD_SHARED, SNP_ONCE, SNP_CLEAN}) ? CS_O : CS_I;
+    end
+    if (sn.msg.opcode inside {SNP_INV_DATA, SNP_CLEAN} && !sn.rsp.data_to_home && is_o_owner(sn.act, sn.line, port)) begin
+      e.cause = PERR_OWNER_NO_DATA;
+      snp_errors.push_back(e);
+      sn.rsp.data_to_home = 1'b1;
+      sn.data             = '0;
+      sn.poison           = '1;
+      sn.data_beats       = BEATS_PER_LINE;
+    end
+  endfunction
+
   function void on_rspi(int port, lhn_rspi_t rsp);
     lhn_ref_snoop sn;
     lhn_ref_txn   t;
@@ -649,6 +706,7 @@ class lhn_ref_home;
       sn           = snoop_out[port][htid];
       sn.resp_seen = 1'b1;
       sn.rsp       = rsp;
+      screen_answer(port, sn);
       if (sn.done()) begin
         sn.done_cycle = lhn_clock::now;
         snoop_out[port].delete(htid);

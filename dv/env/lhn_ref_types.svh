@@ -217,6 +217,30 @@ endclass
 // -----------------------------------------------------------------------------
 
 // One snoop delivered to one port, with its answer and data
+// Protocol error causes that the reference detects
+localparam int PERR_BAD_SNP_STATE = 'h0E;
+localparam int PERR_OWNER_NO_DATA = 'h0F;
+
+// One snoop answer error, as the capture is to name it
+class lhn_snp_error;
+  int         port;
+  int         cause;
+  lhn_laddr_t line;
+  int         opcode;
+  longint     cycle;
+
+  function lhn_snp_error copy();
+    lhn_snp_error other;
+    other        = new();
+    other.port   = port;
+    other.cause  = cause;
+    other.line   = line;
+    other.opcode = opcode;
+    other.cycle  = cycle;
+    return other;
+  endfunction
+endclass
+
 class lhn_ref_snoop;
   lhn_laddr_t  line;
   int          port;

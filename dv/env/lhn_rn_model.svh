@@ -82,6 +82,15 @@ class lhn_rn_model;
   bit                 snoop_no_data;
   bit                 allow_stray_snoops;
 
+  // The next bad_state_left snoops of opcode bad_state_op report state
+  // bad_state, and the copy takes the state that the home substitutes. The
+  // next owner_no_data_left INV_DATA or CLEAN snoops of an O copy are
+  // answered without data.
+  int                 bad_state_left;
+  lhn_snp_opcode_e    bad_state_op;
+  logic [2:0]         bad_state;
+  int                 owner_no_data_left;
+
   // Cycles added to every snoop answer, for directed races
   int                 snoop_hold;
 
@@ -464,6 +473,7 @@ class lhn_rn_model;
     lhn_laddr_t  line;
     lhn_cstate_e state;
     lhn_cstate_e next;
+    lhn_cstate_e reported;
     lhn_cstate_e fwd_state;
     bit          to_home;
     bit          fwd;
@@ -533,6 +543,18 @@ class lhn_rn_model;
       next    = CS_I;
     end
 
+    // Answer errors of the protocol error tests
+    reported = next;
+    if (bad_state_left > 0 && s.msg.opcode == bad_state_op) begin
+      bad_state_left--;
+      reported = lhn_cstate_e'(bad_state);
+      next     = (s.msg.opcode inside {SNP_FWD_SHARED, SNP_ONCE, SNP_CLEAN}) ? CS_O : CS_I;
+    end
+    if (owner_no_data_left > 0 && state == CS_O && s.msg.opcode inside {SNP_INV_DATA, SNP_CLEAN}) begin
+      owner_no_data_left--;
+      to_home = 1'b0;
+    end
+
     l = cache.exists(line) ? cache[line] : null;
     if (fwd || to_home) begin
       for (int b = 0; b < BEATS_PER_LINE; b++) begin
@@ -558,7 +580,7 @@ class lhn_rn_model;
     rsp              = '0;
     rsp.opcode       = RSPI_SNP_RESP;
     rsp.htid         = s.msg.htid;
-    rsp.new_state    = next;
+    rsp.new_state    = reported;
     rsp.data_to_home = to_home;
     rsp.forwarded    = fwd;
     rspi_q.push_back(rsp);

@@ -398,6 +398,10 @@ package lhn_top_test_pkg;
         "perr_io_burst":          perr_io_burst();
         "perr_fwd_unique_no_data": perr_fwd_unique_no_data();
         "perr_once_no_data":      perr_once_no_data();
+        "perr_bad_snp_state":     perr_bad_snp_state();
+        "perr_owner_no_data":     perr_owner_no_data();
+        "err_two_sf_ways":        err_two_sf_ways();
+        "reg_capture_hold":       reg_capture_hold();
         "reg_reset_access":       reg_reset_access();
         "reg_maint":              reg_maint();
         "reg_access_types":       reg_access_types();
@@ -1922,7 +1926,16 @@ package lhn_top_test_pkg;
       c.way        = way;
       c.ecc_array  = array;
       c.ecc_double = uncorrectable;
+      c.syndrome   = injected_syndrome(array, uncorrectable);
       return c;
+    endfunction
+
+    // An injection inverts code data bit 0, and bit 1 as well when double
+    function int injected_syndrome(lhn_ecc_array_e array, bit uncorrectable);
+      lhn_tb_column_t value;
+      value = codes[array].column[0];
+      if (uncorrectable) value ^= codes[array].column[1];
+      return int'(value);
     endfunction
 
     // The syndrome of one or two flipped bits of a code word of the array
@@ -2022,6 +2035,9 @@ package lhn_top_test_pkg;
               $sformatf("class %0d captured syndrome %02h, which no %0s error of the %0d-bit %0s code gives", cls,
                         regs[3][7:0], exp.ecc_double ? "double-bit" : "single-bit", codes[exp.ecc_array].width(),
                         exp.ecc_array.name()));
+        check(exp.syndrome < 0 || int'(regs[3][7:0]) == exp.syndrome,
+              $sformatf("class %0d captured syndrome %02h, the injected bits give %02h", cls, regs[3][7:0],
+                        exp.syndrome));
       end else if (exp.syndrome >= 0) begin
         check(int'(regs[3][7:0]) == exp.syndrome,
               $sformatf("class %0d captured syndrome %02h, expected %02h", cls, regs[3][7:0], exp.syndrome));
@@ -2365,9 +2381,13 @@ package lhn_top_test_pkg;
       exp = capture_of(longint'(lhn_addr_of(lines[0])), slice_of_l(lines[0]), 0, 1'b0, 4, int'(OP_RD_SHARED),
                        int'(AXI_RESP_SLVERR));
       expect_error(cls, exp, 1, '0, first, count);
+      check(count == 1, $sformatf("ERR_COUNT[MEM_READ] is %0d after one line failed on both beats", count));
       env.mem[slice_of_l(lines[1])].fail_reads(lines[1], 1, AXI_RESP_DECERR);
       run_op(5, OP_RD_UNIQUE, lines[1], o);
+      await_log();
       expect_capture_held(cls, first, count);
+      read_reg(err_count(cls), count);
+      check(count == 2, $sformatf("ERR_COUNT[MEM_READ] is %0d after two lines failed", count));
       clear_error(cls);
 
       // DECERR on a read of the I/O port
@@ -2456,8 +2476,12 @@ package lhn_top_test_pkg;
       push_to_memory(lines[0], cls, 0);
       exp = capture_of(longint'(lhn_addr_of(lines[0])), slice_of_l(lines[0]), 0, 1'b0, 0, 0, 0);
       expect_error(cls, exp, 1, '0, first, count);
+      check(count == 1, $sformatf("ERR_COUNT[POISON_WR] is %0d after one line with four poisoned words", count));
       push_to_memory(lines[1], cls, 1);
+      await_log();
       expect_capture_held(cls, first, count);
+      read_reg(err_count(cls), count);
+      check(count == 2, $sformatf("ERR_COUNT[POISON_WR] is %0d after two poisoned lines", count));
       clear_error(cls);
     endtask
 
@@ -2536,7 +2560,18 @@ package lhn_top_test_pkg;
       await_log();
       read_reg(proto_count(IO_PORT_ID), later);
       check(later == earlier + 1, $sformatf("PROTO_COUNT[16] %0d -> %0d", earlier, later));
-      exp = capture_of(longint'(b.addr), 0, 0, 1'b0, IO_PORT_ID, -1, 'h0C);
+      exp = capture_of(longint'(b.addr), 0, 0, 1'b0, IO_PORT_ID, int'(OP_WR_UNIQUE_PTL), 'h0C);
+      expect_error(cls, exp, 1, '0, first, count);
+      clear_error(cls);
+
+      // Illegal read burst, captured as READ_ONCE of AxADDR
+      b = env.io.make(1'b0, lhn_addr_of(fresh_line()) | 48'h20, AXI_BURST_WRAP, 2, 2, 2);
+      b.illegal = 1'b1;
+      env.io.submit(b);
+      env.wait_burst(b);
+      check(b.slverr, "illegal I/O read burst not answered SLVERR");
+      await_log();
+      exp = capture_of(longint'(b.addr), 0, 0, 1'b0, IO_PORT_ID, int'(OP_READ_ONCE), 'h0C);
       expect_error(cls, exp, 1, '0, first, count);
       clear_error(cls);
     endtask
@@ -3420,6 +3455,8 @@ package lhn_top_test_pkg;
         release_line(line);
       end
     endtask
+
+`include "lhn_top_tests_ras.svh"
 
   endclass
 

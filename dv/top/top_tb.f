@@ -2,6 +2,7 @@
 -f rtl/lhn_top_chk.f
 -f dv/cover/cover.f
 +incdir+dv/env
++incdir+dv/top
 dv/env/lhn_ctl_if.sv
 dv/env/lhn_rn_if.sv
 dv/env/lhn_axi_if.sv
