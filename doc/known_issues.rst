@@ -110,9 +110,11 @@ each.
        the low three set bits, and the walk inputs of its harness are left
        free.
    * - 6
-     - Several ways or words in error in one read count as one event
-     - The pipeline reports one SF and one tag record per pass, and the data
-       array one record per beat. Found by reading the RTL.
+     - The per-way and per-word error counts are checked by unit benches only
+     - Every SF way, tag way and data word in error is now counted, in both
+       classes of one read, as the specification requires. The data array
+       and configuration benches check the counts and the saturation, but no
+       top-level test yet reads several ways or words in error at once.
    * - 7
      - lat_forward meets its 8-cycle limit with no margin
      - The registered fabric outputs added one cycle. It measured 8 cycles
@@ -131,11 +133,11 @@ each.
        two cycles after port 6 has answered. The CLEAN_INV was linked ahead
        of port 11's EVICT, so the snoop is correct.
    * - 9
-     - Rows W3, R8, B2 and I2 assume that an O owner answers INV_DATA with
-       data
-     - An owner that breaks the protocol and answers without data is not
-       detected, and the bytes not written are stored undefined rather than
-       poisoned. Found by reasoning.
+     - The OWNER_NO_DATA outcomes are checked by the snoop engine's bench only
+     - An O owner that answers INV_DATA or CLEAN without data is now logged,
+       and poisoned beats stand in for its data. No top-level test yet makes
+       a requester break the protocol in this way, so the outcomes of rows
+       R8, W3, A3, B2, I2 and C2 are not checked end to end.
    * - 10
      - Rows W2 to W4, W6, A2 to A4, I1 and I2 write their SF way invalid at
        lookup
@@ -148,19 +150,26 @@ each.
        pass.
    * - 11
      - The testbench checks some RAS fields for consistency only
-     - The specification does not say which bits an injection inverts or
-       which SLC way a line takes, so the syndrome of an injection and the
-       SLC way of a capture are checked only against the code and against
-       each other. rand_errors bounds the counts of SF and tag injections
-       but not of data injections, whose words can be overwritten whole
-       without a read. Random double-bit injections are not modelled.
+     - The injected syndromes, the MEM_READ and POISON_WR event units and
+       the capture of an illegal I/O burst are checked exactly, but the
+       pass that first reads an injected entry is not. The error class tests
+       accept either of two candidate readers for the capture's ADDR and
+       PORT. The specification leaves free which SLC way a line takes, so
+       the SLC way of a capture is checked only against other fields.
+       rand_errors bounds the counts of SF and tag injections but not of data
+       injections, whose words can be overwritten whole without a read.
+       Random double-bit injections are not modelled.
    * - 13
-     - No port checks that a snoop answer's new state is a legal value
-     - An illegal value reaches the default arm of the pipeline's decision
-       on the holder's reported state. Found by coverage.
-   * - 15
-     - Three register tests of the plan are not written (reg_inject,
-       reg_capture_hold and reg_irq)
+     - Some snoop answer errors are run in the snoop engine's bench only
+     - perr_bad_snp_state covers FWD_SHARED and INV, and perr_owner_no_data
+       rows R8, W3, A3 and I2. BAD_SNP_STATE on FWD_UNIQUE, INV_DATA, ONCE
+       and CLEAN, an answer with both errors, and OWNER_NO_DATA in rows B2
+       and C2 are not run at the top level. In row C2 the owner keeps an S
+       copy whose data differs from the poisoned line at home, which the
+       requester model does not yet allow for.
+   * - 16
+     - Two register tests of the plan are not written (reg_inject and
+       reg_irq)
      - The error class tests inject through the same registers and read
        the captures, counters and interrupt, but the plan's sweeps over
        every array and slice mask, the ARM self-clear and every interrupt
