@@ -860,10 +860,11 @@ A row whose snoops leave the line without holders (W2 to W4, W6, A2 to A4,
 I1 with holders, I2, I3 and B1 to B3) keeps the line's SF way valid until
 every snoop has been answered. The way is freed in the transaction's
 completion pass, which the home makes after the last answer and before the
-line's next transaction. Until then the way holds the line, so a lookup that
-needs a way of the set claims it as any other way (section 9). A forwarded
-read (rows R3, R4, R7 and R9) likewise writes its SF state in its completion
-pass.
+line's next transaction. Until then the way is held by the transaction, so a
+lookup that needs a way of the set waits for it as for any other held way
+(section 9) and takes it, without a back-invalidation, once it is freed. A
+forwarded read (rows R3, R4, R7 and R9) likewise writes its SF state in its
+completion pass.
 
 The rows for reads, upgrades, evictions, I/O writes, READ_ONCE and the
 internal transactions follow the decision procedure of the message-level
@@ -1414,13 +1415,16 @@ given in the following table.
        back-invalidation see state I and the data that it wrote back.
    * - Lookup needing an SF way in a set whose ways all have live
        transactions
-     - The oldest such lookup claims one way. A back-invalidation of that
-       way's line is placed directly behind the line's active transaction,
-       ahead of its queued requests. The claiming lookup then takes the way.
-       No request starves. A way whose line is being invalidated by a write,
-       atomic, CLEAN_INV or back-invalidation still holds the line until
-       that transaction's completion pass, so it can be claimed, and its
-       back-invalidation then finds the line gone.
+     - A way is held from the lookup of its line's active transaction to
+       that transaction's completion pass, and is never taken while held.
+       The lookup waits until a way is released. A way that the releasing
+       transaction freed is taken without a back-invalidation. When the
+       released way's line still has requests that have not looked up, the
+       oldest waiting lookup claims the way. A back-invalidation of its line
+       is placed ahead of those requests, and the claiming lookup then takes
+       the way. No request starves. A way whose line is being invalidated by
+       a write, atomic, CLEAN_INV or back-invalidation is therefore released
+       free, and is not claimed.
    * - I/O partial write to a line a core holds dirty
      - Row W3 or W4. The owner's data is taken home by INV_DATA, the written
        bytes are merged over it, and the core must read the line again.

@@ -124,15 +124,16 @@ each.
        detected, and the bytes not written are stored undefined rather than
        poisoned. Found by reasoning.
    * - 10
-     - Rows W2 to W4, W6, A2 to A4, I1 and I2 write their SF way invalid at
-       lookup
-     - Rows B1 to B3 free a back-invalidated way in the completion pass,
-       after every answer, as the protocol models require. The other rows
-       still free it at lookup, which is safe only while no lookup holds a
-       claim on those ways. sf_free_claim_rows is marked ``known``: in each
-       of these rows a seventeenth line read while the row is in flight and
-       the other 15 lines are contended takes no claim. Its presence checks
-       pass.
+     - sf_free_claim_rows is not yet seen to pass in Verilator
+     - The test expected a seventeenth read to claim the way of a row in
+       flight. The design never takes a way held by a transaction that has
+       looked up, so the read waited for the row's completion pass and took
+       the freed way without a claim. The specification now states that
+       rule, and the test contends the seventeenth line and the row's line
+       too, so the read that does not get the freed way must claim, and no
+       line may be back-invalidated without a claim. It passes in the
+       second simulator. Its Verilator run did not finish on the shared
+       machine, so it stays ``known``.
    * - 11
      - The testbench checks some RAS fields for consistency only
      - The specification does not say which bits an injection inverts or

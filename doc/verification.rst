@@ -337,10 +337,14 @@ fails when the case did not occur.
        row runs on the sixteenth line of a full SF set whose other 15
        lines are contended as in sr2_sf_claim, with snoop answers held 180
        cycles. Once the row's snoop has reached the holder, a seventeenth
-       line is read and the row's line is read again behind the row. A
-       claim must be taken, no more than 16 lines of the set may be held in
-       private caches at once, and afterwards a RD_UNIQUE by a port outside
-       each line of the set must leave every other port in I.
+       line is read and the row's line is read again behind the row, and
+       both lines are then contended too. One of the two reads takes the
+       way that the row frees, and the other finds every line of the set
+       live, so a claim must be taken and no line may be back-invalidated
+       without a claim while the contention lasts. No more than 16 lines
+       of the set may be held in private caches at once, and afterwards a
+       RD_UNIQUE by a port outside each line of the set must leave every
+       other port in I.
      - known issue
    * - mem_write_full
      - 128 full writes to one SLC set of one slice, whose dirty victims,

@@ -193,8 +193,11 @@
 
     // One row of the table is in flight on a line of a full, contended SF
     // set, with its snoops held, when a seventeenth line is read and a later
-    // read of the row's line waits behind it. Every holder must still be
-    // recorded at the end.
+    // read of the row's line waits behind it. Both lines are then contended
+    // too, so once the row frees its way in its completion pass, the lookup
+    // that does not get that way finds every way's line live and must claim
+    // one. No line of the set may be back-invalidated without a claim, and
+    // every holder must still be recorded at the end.
     task free_claim_case(int index, string row, string state, int kind);
       lhn_laddr_t lines[$];
       lhn_laddr_t others[$];
@@ -204,6 +207,9 @@
       int         slice;
       bit [10:0]  set;
       int         prior_claims;
+      int         prior_victims;
+      int         claims;
+      int         victims;
       int         prior_row;
       int         holder;
       slice = index % NUM_SLICES;
@@ -227,8 +233,9 @@
       fork
         watch_set(lines);
       join_none
-      prior_claims = int'(lhn_cover_count_pkg::sf_claims);
-      prior_row    = hits(row);
+      prior_claims  = int'(lhn_cover_count_pkg::sf_claims);
+      prior_victims = int'(lhn_cover_count_pkg::sf_victims);
+      prior_row     = hits(row);
       case (kind)
         0: ops.push_back(env.rn[4].issue_write(row_line, 1'b0, rng.line(), 64'h0000_00FF_FF00_F00F));
         1: ops.push_back(env.rn[4].issue_write(row_line, 1'b1, rng.line(), '1));
@@ -241,7 +248,12 @@
       env.wait_cycles(30);
       ops.push_back(env.rn[6].issue(OP_RD_SHARED, extra));
       ops.push_back(env.rn[7].issue(OP_RD_SHARED, row_line));
+      start_contention('{extra, row_line}, 0);
       wait_bounded(ops, 8000, row);
+
+      // A line left without requests once the contention stops can be a plain victim
+      claims  = int'(lhn_cover_count_pkg::sf_claims) - prior_claims;
+      victims = int'(lhn_cover_count_pkg::sf_victims) - prior_victims;
       set_watch_on = 1'b0;
       env.wait_cycles(2);
       check(set_held_max <= SF_WAYS, $sformatf("%0s: %0d lines of one SF set were held in private caches at once", row,
@@ -263,7 +275,9 @@
       end
       env.wait_cycles(4);
       check(hits(row) > prior_row, $sformatf("%0s: the row was not reached", row));
-      check(int'(lhn_cover_count_pkg::sf_claims) > prior_claims, $sformatf("%0s: no lookup claimed a way", row));
+      check(claims > 0, $sformatf("%0s: no lookup claimed a way under contention", row));
+      check(victims == 0, $sformatf("%0s: %0d lines were back-invalidated without a claim under contention", row,
+                                    victims));
 
       check_presence(lines, 0, row);
       foreach (env.rn[p]) env.rn[p].evict_all();
