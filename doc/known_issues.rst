@@ -133,7 +133,10 @@ each.
        too, so the read that does not get the freed way must claim, and no
        line may be back-invalidated without a claim. It passes in the
        second simulator. Its Verilator run did not finish on the shared
-       machine, so it stays ``known``.
+       machine, so it stays ``known``. It also passes with these rows
+       writing their way invalid at lookup, because the row's own way lock
+       keeps the way from being taken until the row retires, so it does not
+       tell the two apart.
    * - 11
      - The testbench checks some RAS fields for consistency only
      - The specification does not say which bits an injection inverts or
