@@ -15,8 +15,7 @@ Present state
 
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
-top-level test but sf_free_claim_rows (issue 10)
-and mem_write_full (issue 15) passes in both simulators,
+top-level test but mem_write_full (issue 15) passes in both simulators,
 and the whole design passes ``make lint``, ``make elab``, ``make formal``
 and ``make mutants``. ``make coverage`` meets its line and branch targets,
 and the cover points that no test reaches yet are listed below. The other
@@ -124,19 +123,17 @@ each.
        detected, and the bytes not written are stored undefined rather than
        poisoned. Found by reasoning.
    * - 10
-     - sf_free_claim_rows is not yet seen to pass in Verilator
-     - The test expected a seventeenth read to claim the way of a row in
-       flight. The design never takes a way held by a transaction that has
-       looked up, so the read waited for the row's completion pass and took
-       the freed way without a claim. The specification now states that
-       rule, and the test contends the seventeenth line and the row's line
-       too, so the read that does not get the freed way must claim, and no
-       line may be back-invalidated without a claim. It passes in the
-       second simulator. Its Verilator run did not finish on the shared
-       machine, so it stays ``known``. It also passes with these rows
-       writing their way invalid at lookup, because the row's own way lock
-       keeps the way from being taken until the row retires, so it does not
-       tell the two apart.
+     - sf_free_claim_rows does not tell a way freed at lookup from one
+       freed in the completion pass
+     - A lookup never takes a way held by a transaction that has looked up,
+       so a seventeenth read beside rows W2 to W4, W6, A2 to A4, I1 and I2
+       waits for the row's completion pass and takes the freed way without
+       a claim. The test now contends the seventeenth line and the row's
+       line too, so that the read that does not get the freed way must
+       claim. It passes in both simulators, but it also passes with these
+       rows writing their way invalid at lookup, because the row's own way
+       lock keeps the way from being taken until the row retires. Found by
+       running it on that table.
    * - 11
      - The testbench checks some RAS fields for consistency only
      - The specification does not say which bits an injection inverts or

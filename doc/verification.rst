@@ -345,7 +345,7 @@ fails when the case did not occur.
        of the set may be held in private caches at once, and afterwards a
        RD_UNIQUE by a port outside each line of the set must leave every
        other port in I.
-     - known issue
+     - passes
    * - mem_write_full
      - 128 full writes to one SLC set of one slice, whose dirty victims,
        and the writes that find every way locked, go to memory. With AWREADY held low the write-back buffer fills, and
