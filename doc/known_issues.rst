@@ -139,15 +139,17 @@ each.
        a requester break the protocol in this way, so the outcomes of rows
        R8, W3, A3, B2, I2 and C2 are not checked end to end.
    * - 10
-     - Rows W2 to W4, W6, A2 to A4, I1 and I2 write their SF way invalid at
-       lookup
-     - Rows B1 to B3 free a back-invalidated way in the completion pass,
-       after every answer, as the protocol models require. The other rows
-       still free it at lookup, which is safe only while no lookup holds a
-       claim on those ways. sf_free_claim_rows is marked ``known``: in each
-       of these rows a seventeenth line read while the row is in flight and
-       the other 15 lines are contended takes no claim. Its presence checks
-       pass.
+     - sf_free_claim_rows does not tell a way freed at lookup from one
+       freed in the completion pass
+     - A lookup never takes a way held by a transaction that has looked up,
+       so a seventeenth read beside rows W2 to W4, W6, A2 to A4, I1 and I2
+       waits for the row's completion pass and takes the freed way without
+       a claim. The test now contends the seventeenth line and the row's
+       line too, so that the read that does not get the freed way must
+       claim. It passes in both simulators, but it also passes with these
+       rows writing their way invalid at lookup, because the row's own way
+       lock keeps the way from being taken until the row retires. Found by
+       running it on that table.
    * - 11
      - The testbench checks some RAS fields for consistency only
      - The injected syndromes, the MEM_READ and POISON_WR event units and
