@@ -43,11 +43,17 @@ module lhn_trk_grant
     input  logic            grant_ready
 );
 
-  localparam int unsigned LinkCountWidth = $clog2(LINK_DEPTH + 1);
+  localparam int unsigned LinkIndexWidth = (LINK_DEPTH > 1) ? $clog2(LINK_DEPTH) : 1;
+  localparam logic [LinkIndexWidth-1:0] LastLinkIndex = LinkIndexWidth'(LINK_DEPTH - 1);
   localparam int unsigned BucketWidth = $clog2(BUCKETS);
   localparam int unsigned BucketCountWidth = 3;
   localparam int unsigned PendingWidth = $clog2(NUM_CLASSES * RETRY_DEPTH + 1);
   localparam logic [BucketCountWidth-1:0] BucketFull = '1;
+
+  typedef struct packed {
+    logic                      wrap;
+    logic [LinkIndexWidth-1:0] index;
+  } lhn_trk_link_slot_t;
 
   logic              [ NUM_CLASSES-1:0]                       fifo_push;
   logic              [ NUM_CLASSES-1:0]                       fifo_pop;
@@ -59,10 +65,8 @@ module lhn_trk_grant
   logic              [ NUM_CLASSES-1:0]                       link_in_ready;
   logic              [ NUM_CLASSES-1:0]                       link_out_valid;
   logic              [ NUM_CLASSES-1:0][     ENTRY_WIDTH-1:0] link_out_entry;
-  logic              [ NUM_CLASSES-1:0][  LinkCountWidth-1:0] link_count;
   logic              [ NUM_CLASSES-1:0]                       link_full;
   logic              [ NUM_CLASSES-1:0]                       link_empty;
-  logic                                                       unused_link_state;
 
   logic              [ NUM_ENTRIES-1:0]                       is_free;
   logic              [ NUM_ENTRIES-1:0]                       free_general;
@@ -72,6 +76,7 @@ module lhn_trk_grant
   logic                                                       turn_q;
   lhn_retry_class_e                                           chosen;
   logic              [ NUM_ENTRIES-1:0]                       chosen_entry;
+  logic              [ ENTRY_WIDTH-1:0]                       chosen_index;
   logic                                                       granting;
 
   logic              [     BUCKETS-1:0][BucketCountWidth-1:0] bucket_count_q;
@@ -87,6 +92,18 @@ module lhn_trk_grant
   // ---------------------------------------------------------------------------
   // Per-class queues
   // ---------------------------------------------------------------------------
+
+  function automatic lhn_trk_link_slot_t next_link_slot(input lhn_trk_link_slot_t slot);
+    lhn_trk_link_slot_t next;
+    if (slot.index == LastLinkIndex) begin
+      next.wrap  = !slot.wrap;
+      next.index = '0;
+    end else begin
+      next.wrap  = slot.wrap;
+      next.index = slot.index + 1'b1;
+    end
+    return next;
+  endfunction
 
   for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
     assign fifo_push[class_index] = retry_push_valid && (retry_push_class == class_index);
@@ -105,24 +122,75 @@ module lhn_trk_grant
         .empty     (fifo_empty[class_index])
     );
 
+    // Reservations in grant order
+    lhn_trk_link_slot_t                   link_write_slot_q;
+    lhn_trk_link_slot_t                   link_write_slot_next;
+    lhn_trk_link_slot_t                   link_read_slot_q;
+    lhn_trk_link_slot_t                   link_read_slot_next;
+    logic                                 link_in_push;
+    logic                                 link_out_pop;
+    logic                                 link_more_than_one;
+    logic                                 link_head_en;
+    logic               [ENTRY_WIDTH-1:0] link_head_d;
+    logic               [ENTRY_WIDTH-1:0] link_head_q;
+    logic               [ LINK_DEPTH-1:0] link_entry_en;
+    logic               [ENTRY_WIDTH-1:0] link_entry_q         [LINK_DEPTH];
+
+    assign link_empty[class_index] = link_write_slot_q == link_read_slot_q;
+    assign link_full[class_index]     = (link_write_slot_q.index == link_read_slot_q.index) &&
+                                        (link_write_slot_q.wrap != link_read_slot_q.wrap);
+    assign link_in_ready[class_index] = !link_full[class_index];
+    assign link_out_valid[class_index] = !link_empty[class_index];
+    assign link_in_push = link_push[class_index] && link_in_ready[class_index];
+    assign link_out_pop = link_pop[class_index] && link_out_valid[class_index];
+
+    assign link_write_slot_next = next_link_slot(link_write_slot_q);
+    assign link_read_slot_next = next_link_slot(link_read_slot_q);
+
+    // The pop moves the read slot alone and keeps off any count, because it
+    // arrives late from the linking stage. Occupancy comes from the two slots.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        link_write_slot_q <= '0;
+        link_read_slot_q  <= '0;
+      end else begin
+        if (link_in_push) begin
+          link_write_slot_q <= link_write_slot_next;
+        end
+        if (link_out_pop) begin
+          link_read_slot_q <= link_read_slot_next;
+        end
+      end
+    end
+
+    // Link storage
+    always_comb begin
+      for (int index = 0; index < LINK_DEPTH; index++) begin
+        link_entry_en[index] = link_in_push && (link_write_slot_q.index == LinkIndexWidth'(index));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int index = 0; index < LINK_DEPTH; index++) begin
+        if (link_entry_en[index]) begin
+          link_entry_q[index] <= chosen_index;
+        end
+      end
+    end
+
     // The head is read from a register, off the index path of the entry views
-    lhn_fifo #(
-        .WIDTH  (ENTRY_WIDTH),
-        .DEPTH  (LINK_DEPTH),
-        .OUT_REG(1'b1)
-    ) u_link_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (link_push[class_index]),
-        .in_ready (link_in_ready[class_index]),
-        .in_data  (encode(chosen_entry)),
-        .out_valid(link_out_valid[class_index]),
-        .out_ready(link_pop[class_index]),
-        .out_data (link_out_entry[class_index]),
-        .count    (link_count[class_index]),
-        .full     (link_full[class_index]),
-        .empty    (link_empty[class_index])
-    );
+    assign link_more_than_one = !link_empty[class_index] &&
+                                (link_read_slot_next != link_write_slot_q);
+    assign link_head_en = link_out_pop || (link_empty[class_index] && link_in_push);
+    assign link_head_d = link_more_than_one ? link_entry_q[link_read_slot_next.index] : chosen_index;
+
+    always_ff @(posedge clk) begin
+      if (link_head_en) begin
+        link_head_q <= link_head_d;
+      end
+    end
+
+    assign link_out_entry[class_index] = link_head_q;
 
     assign link_head_valid[class_index] = link_out_valid[class_index];
     assign link_head_entry[class_index] = link_out_entry[class_index];
@@ -131,9 +199,6 @@ module lhn_trk_grant
     assign class_ready[class_index]     = fifo_head_valid[class_index] && link_in_ready[class_index] &&
                                           grant_ready;
   end
-
-  // The link FIFOs hold at most one index per entry, so their counts are not needed
-  assign unused_link_state = ^{link_count, link_full};
 
   // ---------------------------------------------------------------------------
   // Lines of retried requests
@@ -250,6 +315,8 @@ module lhn_trk_grant
       chosen_entry = highest(free_general);
     end
   end
+
+  assign chosen_index = encode(chosen_entry);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
