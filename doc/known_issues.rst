@@ -41,13 +41,18 @@ each.
      - The full top meets 480 MHz at the slow corner by 3.5 ps only
      - Measured by ``make synth`` twice on the RTL of commit cf551d6
        (estimate after buffering, 1,938,857 cells, 2,567,388 um2, the same
-       netlist both times). The worst path is the tracker's link pop into
+       netlist both times). The worst path was the tracker's link pop into
        its link FIFO's count (3.5 ps), which arrives late from the linking
-       stage. Reading the FIFO's head from its output register took the
-       read mux off the entry-view index path but did not shorten this
-       path, which failed by 23 ps in an earlier run. A link FIFO whose pop
-       moves only a pointer, with no count, was not tried. The pipeline's
-       init flag reaches the slice's REQ ready from a flop of its own
+       stage and failed by 23 ps in an earlier run. From commit 4aec0f8 the
+       tracker keeps each link queue as a read and a write slot with wrap
+       bits and no count, so the pop only moves the read slot and loads the
+       head register. ``make synth TOP=lhn_tracker`` on that RTL gives the
+       tracker a worst slack of 78.7 ps after buffering (63.0 ps on the RTL
+       before), and no link queue path is among its four worst register
+       paths, the fourth of which has 91.6 ps. The tracker alone does not
+       see the late arrival of the full top, and the full top has not been
+       synthesized again on this RTL, so the margin of this path there is
+       not yet measured. The pipeline's init flag reaches the slice's REQ ready from a flop of its own
        through two gates and passes by 4.5 ps, a slack set by the budget at
        the slice border. The atomics unit's result stage, which failed by
        up to 49.7 ps, now adds and compares in 16-bit chunks and is no
