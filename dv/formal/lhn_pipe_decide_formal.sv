@@ -25,14 +25,11 @@ module lhn_pipe_decide_formal
 
   lhn_pipe_action_t    action_p3;
   lhn_pass_result_t    result_p3;
-  lhn_pipe_ecc_event_t sf_event_p3;
-  lhn_pipe_ecc_event_t tag_event_p3;
   logic                requester_opcode;
   logic                holder_answer;
   logic [SF_WAYS-1:0]  sf_hit_vector;
 
   lhn_pipe_decide u_decide (
-      .valid_p3      (valid_p3),
       .pass_p3       (pass_p3),
       .sf_entry_p3   (sf_entry_p3),
       .sf_view_p3    (sf_view_p3),
@@ -45,9 +42,7 @@ module lhn_pipe_decide_formal
       .victim_line_p3(victim_line_p3),
       .victim_p3     (victim_p3),
       .action_p3     (action_p3),
-      .result_p3     (result_p3),
-      .sf_event_p3   (sf_event_p3),
-      .tag_event_p3  (tag_event_p3)
+      .result_p3     (result_p3)
   );
 
   lhn_pipe_decide_chk u_lhn_pipe_decide_chk (
