@@ -12,6 +12,7 @@ seeds=${LHN_SWEEP_SEEDS:-20}
 cycles=${LHN_SWEEP_CYCLES:-20000}
 first_seed=${LHN_SWEEP_FIRST_SEED:-1000}
 sim2_seeds=${LHN_SWEEP_SIM2_SEEDS:-$(( (seeds + 3) / 4 ))}
+[[ -z ${LHN_SIM2_NAME:-} ]] && sim2_seeds=0
 selected=${LHN_TESTS:-}
 test_list=dv/top/tests.txt
 
@@ -56,8 +57,10 @@ while read -r -a fields; do
       [[ $sim != verilator && $index -ge $sim2_seeds ]] && continue
       name=sweep.$scenario.$seed
       printf '%s\0' --job "$results/$name.$sim" "$name" "$sim" "$top" "$file_list" "$seed" \
-        "${plusargs[@]}" +cycles="$cycles" >"$results/$name.$sim.args"
-      echo "$name.$sim" >>"$jobs_file"
+        "${plusargs[@]}" +seed="$seed" +cycles="$cycles" >"$results/$name.$sim.args"
+      order=1
+      [[ $sim == verilator ]] && order=2
+      echo "$order $name.$sim" >>"$jobs_file"
     done
   done
   echo "$top $file_list" >>"$results/benches"
@@ -79,8 +82,10 @@ sort -u "$results/benches" | while read -r top file_list; do
   "$runner" --build "$top" "$file_list"
 done
 
-jobs=${LHN_JOBS:-$(nproc)}
-xargs -P "$jobs" -I {} sh -c 'xargs -0 -a "$1.args" bash "$2"' _ "$results/{}" "$runner" <"$jobs_file"
+# The slower runs of the second simulator go first, so that they do not end the queue
+jobs=${LHN_JOBS:-2}
+sort -s -k1,1 "$jobs_file" | cut -d' ' -f2 >"$results/queue"
+xargs -P "$jobs" -I {} sh -c 'xargs -0 -a "$1.args" bash "$2"' _ "$results/{}" "$runner" <"$results/queue"
 
 # -----------------------------------------------------------------------------
 # Summary
@@ -88,7 +93,7 @@ xargs -P "$jobs" -I {} sh -c 'xargs -0 -a "$1.args" bash "$2"' _ "$results/{}" "
 
 passed=0
 failed=0
-while read -r job; do
+while read -r _ job; do
   verdict=FAIL
   detail="no result"
   [[ -s $results/$job ]] && read -r verdict detail <"$results/$job"
