@@ -89,13 +89,13 @@ model:
 	$(MAKE) -C model
 
 # Random top-level tests on SEEDS seeds of CYCLES cycles each, a quarter of the
-# seeds also in the second simulator
+# seeds also in the second simulator. SIM= runs one simulator.
 SEEDS  ?= 20
 CYCLES ?= 20000
 
 sweep:
 	LHN_SWEEP_SEEDS=$(SEEDS) LHN_SWEEP_CYCLES=$(CYCLES) LHN_TESTS="$(TESTS)" \
-	  LHN_SIM2_NAME="$(SIM2_NAME)" LHN_SIM2_RUN="$(SIM2_RUN)" dv/sweep.sh
+	  LHN_SIMS="$(SIMS)" LHN_SIM2_NAME="$(SIM2_NAME)" LHN_SIM2_RUN="$(SIM2_RUN)" dv/sweep.sh
 
 synth:
 	@if [[ ! -f $(SYNTH_RUN) ]]; then \

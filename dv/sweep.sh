@@ -14,12 +14,13 @@ first_seed=${LHN_SWEEP_FIRST_SEED:-1000}
 sim2_seeds=${LHN_SWEEP_SIM2_SEEDS:-$(( (seeds + 3) / 4 ))}
 [[ -z ${LHN_SIM2_NAME:-} ]] && sim2_seeds=0
 selected=${LHN_TESTS:-}
+sims=${LHN_SIMS:-verilator ${LHN_SIM2_NAME:-}}
 test_list=dv/top/tests.txt
 
 export LHN_RUN_LIMIT=${LHN_RUN_LIMIT:-3600}
 runner=dv/run_tests.sh
 build_root=$PWD/build/sim
-results=$build_root/sweep
+results=$build_root/sweep.${sims// /.}
 rm -rf "$results"
 mkdir -p "$results"
 
@@ -53,14 +54,14 @@ while read -r -a fields; do
 
   for ((index = 0; index < seeds; index++)); do
     seed=$((first_seed + index))
-    for sim in verilator ${LHN_SIM2_NAME:+$LHN_SIM2_NAME}; do
+    for sim in $sims; do
       [[ $sim != verilator && $index -ge $sim2_seeds ]] && continue
       name=sweep.$scenario.$seed
       printf '%s\0' --job "$results/$name.$sim" "$name" "$sim" "$top" "$file_list" "$seed" \
         "${plusargs[@]}" +seed="$seed" +cycles="$cycles" >"$results/$name.$sim.args"
       order=1
       [[ $sim == verilator ]] && order=2
-      echo "$order $name.$sim" >>"$jobs_file"
+      echo "$order $index $name.$sim" >>"$jobs_file"
     done
   done
   echo "$top $file_list" >>"$results/benches"
@@ -77,14 +78,17 @@ fi
 # -----------------------------------------------------------------------------
 
 # Every bench is built again, as in the test run, so that no stale build is used
-rm -f "$build_root"/verilator/*/built "$build_root"/verilator/*/failed
-sort -u "$results/benches" | while read -r top file_list; do
-  "$runner" --build "$top" "$file_list"
-done
+if [[ " $sims " == *" verilator "* ]]; then
+  rm -f "$build_root"/verilator/*/built "$build_root"/verilator/*/failed
+  sort -u "$results/benches" | while read -r top file_list; do
+    "$runner" --build "$top" "$file_list"
+  done
+fi
 
-# The slower runs of the second simulator go first, so that they do not end the queue
+# The slower runs of the second simulator go first, so that they do not end the
+# queue, and seed by seed, so that a sweep cut short has run every scenario
 jobs=${LHN_JOBS:-2}
-sort -s -k1,1 "$jobs_file" | cut -d' ' -f2 >"$results/queue"
+sort -s -k1,1n -k2,2n "$jobs_file" | cut -d' ' -f3 >"$results/queue"
 xargs -P "$jobs" -I {} sh -c 'xargs -0 -a "$1.args" bash "$2"' _ "$results/{}" "$runner" <"$results/queue"
 
 # -----------------------------------------------------------------------------
@@ -93,7 +97,7 @@ xargs -P "$jobs" -I {} sh -c 'xargs -0 -a "$1.args" bash "$2"' _ "$results/{}" "
 
 passed=0
 failed=0
-while read -r _ job; do
+while read -r _ _ job; do
   verdict=FAIL
   detail="no result"
   [[ -s $results/$job ]] && read -r verdict detail <"$results/$job"
