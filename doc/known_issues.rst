@@ -15,8 +15,8 @@ Present state
 
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
-top-level test but dt_read_once_reuse (issue 10) passes in both simulators,
-and the whole design passes ``make lint``, ``make elab``, ``make formal``
+top-level test but dt_read_once_reuse (issue 10) and the two swept seeds of
+issues 18 and 19 passes in both simulators, and the whole design passes ``make lint``, ``make elab``, ``make formal``
 and ``make mutants``. ``make coverage`` meets its line and branch targets,
 and the cover points that no test reaches yet are listed below. The other
 items are weaknesses found by reasoning or by the checks, unmet targets, and
@@ -167,3 +167,29 @@ each.
        the listed seed from 3.95 to 3.38 and left seed 7 unchanged, which
        points to the phase of the traffic against the pipeline's
        free-running victim LFSR. That cause was not confirmed.
+   * - 18
+     - rand_io_mix_s1001 and rand_reset_s1001 fail in Verilator on a
+       SNP_INV to requester 0 that the reference model does not expect
+     - In both runs requester 0 took the line S, sent an eviction (WB_CLEAN
+       at cycle 17764 on line 0xa1640, EVICT at cycle 5130 on line
+       0xb3f00) that was retried and resent, and was snooped with SNP_INV
+       by an earlier request to the line (WR_UNIQUE_FULL, row W6 at cycle
+       17885, and UPGRADE, row U2 at cycle 5488) before the eviction was
+       ordered. The model's presence vector left requester 0 out. The
+       snoop looks legal for a holder whose eviction is not yet ordered, so
+       a reference model fault is suspected, but it was not confirmed or
+       fixed.
+   * - 19
+     - rand_io_mix_s1001 fails in the second simulator on read data
+     - In the drain after the 20,000 cycles, RD_SHARED (row R1) returned
+       data that is no legal value for line 0xfb180 at cycle 21365 and for
+       line 0xfb1c0 at cycle 21436, and a WB_CLEAN of 0xfb1c0 carried the
+       same data. The bytes differ from the expected line in scattered
+       groups. Whether the DUT or the reference model is at fault was not
+       found.
+   * - 20
+     - The seed sweep has been run on 2 seeds per random scenario in
+       Verilator and 1 in the second simulator
+     - ``make sweep`` asks for 20 and 5. A 20,000-cycle run took 70 to 400
+       s on the loaded machine, so the rest did not fit in the time set
+       for the run (Lisburn-HN Verification Plan, section 3).

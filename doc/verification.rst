@@ -545,6 +545,37 @@ flops started from random values. They are given in the following table.
        fill
      - passes in the second simulator
 
+Seed sweep
+----------
+
+``make sweep`` runs every random scenario of the top-level test list on
+SEEDS seeds from seed 1000 (20 by default) for CYCLES cycles each (20,000 by
+default) in Verilator, and on the first quarter of those seeds in the second
+simulator. ``SIM=`` limits it to one simulator and ``LHN_JOBS`` sets the
+number of runs in parallel (2 by default). It prints one line per failing
+run and a closing count, and it is not part of CI.
+
+The sweep was run once at 20,000 cycles per run, on the RTL of commit
+df00fcb (tree a2fe3ca), with four runs in parallel on a machine at a load
+average of 17 to 30. A run took 40 to 105 s of CPU time and 70 to 400 s of
+wall-clock time, so it was stopped after the seeds given in the following
+table.
+
+==================  ===============  ==========  ==================  ==========
+Scenario            Verilator seeds  Passed      Second simulator    Passed
+==================  ===============  ==========  ==================  ==========
+rand_io_mix         1000, 1001       1000        1000                1000
+rand_reset          1000, 1001       1000        1000                1000
+the other ten       1000, 1001       1000, 1001  1000                1000
+==================  ===============  ==========  ==================  ==========
+
+Seeds 1002 to 1019 in Verilator and 1001 to 1004 in the second simulator
+were not run, so the sweep of 20 and 5 seeds per scenario has not been met.
+The failures are listed as known issues 18 and 19. rand_io_mix with seed
+1001 was also run in the second simulator outside the sweep and failed
+there on a different check (known issue 19). rand_reset with seed 1001 was
+not run in the second simulator.
+
 =======
 Targets
 =======
