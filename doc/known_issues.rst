@@ -178,7 +178,8 @@ each.
        ordered. The model's presence vector left requester 0 out. The
        snoop looks legal for a holder whose eviction is not yet ordered, so
        a reference model fault is suspected, but it was not confirmed or
-       fixed.
+       fixed. rand_reset_s1001 passes in the second simulator, whose run
+       takes another course.
    * - 19
      - rand_io_mix_s1001 fails in the second simulator on read data
      - In the drain after the 20,000 cycles, RD_SHARED (row R1) returned

@@ -573,8 +573,8 @@ Seeds 1002 to 1019 in Verilator and 1001 to 1004 in the second simulator
 were not run, so the sweep of 20 and 5 seeds per scenario has not been met.
 The failures are listed as known issues 18 and 19. rand_io_mix with seed
 1001 was also run in the second simulator outside the sweep and failed
-there on a different check (known issue 19). rand_reset with seed 1001 was
-not run in the second simulator.
+there on a different check (known issue 19). rand_reset with seed 1001
+passed in the second simulator, also run outside the sweep.
 
 =======
 Targets
