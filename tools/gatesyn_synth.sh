@@ -145,6 +145,9 @@ mkdir -p "$out"
   printf '%s\n' "${sources[@]}"
 } >"$out/sources.f"
 
+stage_option=
+[[ -n $stages ]] && stage_option="-stages {$out/stages}"
+
 read_options=(-top "$top" -ignore_assertions)
 for item in "${defines[@]}"; do read_options+=(-define "$item"); done
 for item in "${includes[@]}"; do read_options+=(-include "$item"); done
@@ -162,7 +165,7 @@ for item in $params; do read_options+=(-parameter "$item"); done
   echo "set_reset_inputs rst_n"
   echo "read_rtl ${read_options[*]} {${sources[*]}}"
   echo "read_sdc {$sdc}"
-  echo "synthesize${stages:+ -stages {$out/stages}}"
+  echo "synthesize $stage_option"
   echo "report_results > {$out/results.rpt}"
   echo "report_estimate -path_count 4 > {$out/estimate.rpt}"
   echo "report_checks -path_count 1 > {$out/worst_path.rpt}"
