@@ -1442,10 +1442,27 @@ class lhn_ref_home;
     return text;
   endfunction
 
+  // Whether another outcome still fits what was seen and waits for a snoop
+  // that has not yet reached its port
+  function bit snoop_may_follow(lhn_ref_act a, lhn_ref_world done_world);
+    foreach (a.worlds[i]) begin
+      lhn_ref_world w;
+      w = a.worlds[i];
+      if (w == done_world || !consistent(a, w) || complete(a, w)) continue;
+      foreach (a.snoops[p]) if (w.dec.snp_tgt[p] && a.snoops[p] == null) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A back-invalidation or maintenance transaction sends no answer that could
+  // decide between its outcomes. While one outcome is complete and another
+  // still waits for a snoop copy held back by its port's SNP ready, it stays
+  // open until that snoop arrives or the line's next transaction begins.
   function void try_close(lhn_ref_act a);
     if (a == null || a.closed || !a.worlds_built) return;
     foreach (a.worlds[i]) begin
       if (complete(a, a.worlds[i])) begin
+        if (a.kind inside {AK_BINV, AK_MAINT} && snoop_may_follow(a, a.worlds[i])) return;
         commit(a, a.worlds[i]);
         return;
       end
@@ -2001,6 +2018,11 @@ class lhn_ref_home;
     foreach (lines[a]) begin
       if (lines[a].act != null) try_close(lines[a].act);
       if (lines[a].act != null && lines[a].act.kind == AK_UNKNOWN) force_close(lines[a]);
+
+      // No snoop follows once the home has drained
+      if (lines[a].act != null && lines[a].act.kind inside {AK_BINV, AK_MAINT} && any_complete(lines[a].act)) begin
+        force_close(lines[a]);
+      end
     end
   endfunction
 
