@@ -106,19 +106,6 @@ each.
      - lat_forward meets its 8-cycle limit with no margin
      - The registered fabric outputs added one cycle. It measured 8 cycles
        port to port.
-   * - 8
-     - The reference model can close a back-invalidation or maintenance
-       transaction before every copy of its snoop has reached its port
-     - Such a transaction sends no answer to a requester, so the model
-       closes it as soon as the snoop answers seen complete one of its
-       possible outcomes. When a holder's pending eviction leaves two
-       outcomes open and the copy to that holder waits on its SNP ready,
-       the other holder's answer closes the transaction, and the late copy
-       is flagged as a snoop of a line in SF state I. rand_maint fails on
-       it at its listed seed (111) in both simulators, at cycle 11,512,
-       where a CLEAN_INV snoops ports 6 and 11 and port 11 takes its copy
-       two cycles after port 6 has answered. The CLEAN_INV was linked ahead
-       of port 11's EVICT, so the snoop is correct.
    * - 9
      - Rows W3, R8, B2 and I2 assume that an O owner answers INV_DATA with
        data
