@@ -163,3 +163,12 @@ each.
        handshakes were made while the write-back buffer stayed full for
        3,982 cycles, so c_write_table_full is not reached. The
        specification allows 32 writes outstanding.
+   * - 18
+     - The reference model takes a RETRY for an eviction that it has
+       already counted as served without a complaint or a repair
+     - When a transaction's outcomes differ only in whether a pending
+       eviction was served first, the model picks the stamp order and
+       removes the holder. A RETRY of that eviction reaching the port later
+       shows that the holder stays in the SF, but the model keeps it
+       removed, so a later snoop to that port would be flagged as one snoop
+       too many. Found by reading the model. Not seen to fail in a run.
