@@ -124,19 +124,6 @@ each.
      - lat_forward meets its 8-cycle limit with no margin
      - The registered fabric outputs added one cycle. It measured 8 cycles
        port to port.
-   * - 8
-     - The reference model can close a back-invalidation or maintenance
-       transaction before every copy of its snoop has reached its port
-     - Such a transaction sends no answer to a requester, so the model
-       closes it as soon as the snoop answers seen complete one of its
-       possible outcomes. When a holder's pending eviction leaves two
-       outcomes open and the copy to that holder waits on its SNP ready,
-       the other holder's answer closes the transaction, and the late copy
-       is flagged as a snoop of a line in SF state I. rand_maint fails on
-       it at its listed seed (111) in both simulators, at cycle 11,512,
-       where a CLEAN_INV snoops ports 6 and 11 and port 11 takes its copy
-       two cycles after port 6 has answered. The CLEAN_INV was linked ahead
-       of port 11's EVICT, so the snoop is correct.
    * - 9
      - The OWNER_NO_DATA outcomes are checked by the snoop engine's bench only
      - An O owner that answers INV_DATA or CLEAN without data is now logged,
@@ -233,3 +220,12 @@ each.
      - ``make sweep`` asks for 20 and 5. A 20,000-cycle run took 70 to 400
        s on the loaded machine, so the rest did not fit in the time set
        for the run (Lisburn-HN Verification Plan, section 3).
+   * - 18
+     - The reference model takes a RETRY for an eviction that it has
+       already counted as served without a complaint or a repair
+     - When a transaction's outcomes differ only in whether a pending
+       eviction was served first, the model picks the stamp order and
+       removes the holder. A RETRY of that eviction reaching the port later
+       shows that the holder stays in the SF, but the model keeps it
+       removed, so a later snoop to that port would be flagged as one snoop
+       too many. Found by reading the model. Not seen to fail in a run.
