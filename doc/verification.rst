@@ -657,9 +657,9 @@ the other ten       1000, 1001       1000, 1001  1000                1000
 
 Seeds 1002 to 1019 in Verilator and 1001 to 1004 in the second simulator
 were not run, so the sweep of 20 and 5 seeds per scenario has not been met.
-The failures are listed as known issues 18 and 19. rand_io_mix with seed
+The failures are listed as known issues 16 and 17. rand_io_mix with seed
 1001 was also run in the second simulator outside the sweep and failed
-there on a different check (known issue 19). rand_reset with seed 1001
+there on a different check (known issue 17). rand_reset with seed 1001
 passed in the second simulator, also run outside the sweep.
 
 =======

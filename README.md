@@ -55,8 +55,9 @@ make elab      # synthesis read of the whole design
 make formal    # proofs of small units
 make mutants   # planted faults against their tests
 make model     # protocol model check, run outside CI
+make sweep     # random tests on many seeds, run outside CI
 make synth     # synthesis of the full top, run outside CI
-make pnr       # layout of one unit, run outside CI
+make pnr       # layout of each unit, run outside CI
 make gatesim   # top-level tests on the synthesized netlist, run outside CI
 ```
 
@@ -83,12 +84,13 @@ corner of the reference flow. Open items are in
 | Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 3.38                    | bw_slc_hit    |
 | 16 RD_UNIQUE to one line, order and retries     | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line |
 | 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line_atomic |
-| Clock at the slow corner                        | 480 MHz (2,083 ps) | met, 3.5 ps to spare | make synth    |
+| Clock at the slow corner                        | 480 MHz (2,083 ps) | missed by 18.9 ps | make synth    |
 
-The clock figure is of the RTL of commit cf551d6, in two runs that gave
-the same netlist. The synthesis figures of the full top (1,938,857 cells,
-2,567,388 um2) are given with their paths in
-[syn/README.rst](syn/README.rst).
+The clock figure is of the RTL as shipped (commit a4909a0), in one run. Two
+runs of an earlier RTL (commit cf551d6) met the clock by 3.5 ps. The
+synthesis figures of the full top (2,014,665 cells, 2,564,533 um2) are given
+with their paths in [syn/README.rst](syn/README.rst), and the layout of each
+unit by `make pnr` beside them.
 
 ## Layout
 
