@@ -99,8 +99,9 @@ module lhn_atomic
   logic                                       advance_p2;
   align_t                                     align_p2;
   chunk_t  [        Chunks-1:0]               chunk_p2;
-  logic    [        Chunks-1:0]               carry_in_p2;
-  logic    [        Chunks-1:0][ChunkWidth:0] chunk_sum_p2;
+  // Split so that the simulator orders the carry chain chunk by chunk
+  logic    [        Chunks-1:0]               carry_in_p2  /* verilator split_var */;
+  logic    [        Chunks-1:0][ChunkWidth:0] chunk_sum_p2  /* verilator split_var */;
   logic                                       unused_carry;
   logic    [    WORD_WIDTH-1:0]               sum_p2;
   logic                                       less_p2;

@@ -2388,7 +2388,10 @@ module tb_tracker;
         raw_ack      = 1'b0;
       end
       foreach (cfg_events[lane]) begin
+        // The extra count belongs to ECC records, which the tracker never makes
+        /* verilator lint_off UNUSEDSIGNAL */
         lhn_ras_event_t cfg_event;
+        /* verilator lint_on UNUSEDSIGNAL */
         cfg_event = cfg_events[lane];
         if (cfg_event.valid && (expected_events.size() != 0)) begin
           expected_event_t expected;
