@@ -38,8 +38,8 @@ each.
      - Reason
    * - 1
      - The full top misses 480 MHz at the slow corner by 18.9 ps
-     - Measured once by ``make synth`` on the RTL as shipped (commit
-       a4909a0, estimate after buffering, 2,014,665 cells, 2,564,533 um2).
+     - Measured once by ``make synth`` on the RTL of commit a4909a0, whose
+       logic the RTL as shipped keeps (estimate after buffering, 2,014,665 cells, 2,564,533 um2).
        The worst path runs from the pipeline's init flag to the slice's REQ
        ready (-18.9 ps, 2 logic levels, set by the budget at the slice
        border), and the next from the maintenance walk's first line to its

@@ -86,7 +86,8 @@ corner of the reference flow. Open items are in
 | 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line_atomic |
 | Clock at the slow corner                        | 480 MHz (2,083 ps) | missed by 18.9 ps | make synth    |
 
-The clock figure is of the RTL as shipped (commit a4909a0), in one run. Two
+The clock figure is of the RTL of commit a4909a0, whose logic the RTL as
+shipped keeps, in one run. Two
 runs of an earlier RTL (commit cf551d6) met the clock by 3.5 ps. The
 synthesis figures of the full top (2,014,665 cells, 2,564,533 um2) are given
 with their paths in [syn/README.rst](syn/README.rst), and the layout of each
