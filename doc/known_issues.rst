@@ -164,16 +164,16 @@ each.
        points to the phase of the traffic against the pipeline's
        free-running victim LFSR. That cause was not confirmed.
    * - 13
-     - Cover points of the test plan not shown reached in a Verilator
-       coverage run
-     - Directed tests now aim at every point but one. sr2_sf_claim,
-       mem_write_full and binv_pool_full count c_sf_claim, c_wbb_full,
-       c_write_table_full and c_pool_binv_full through the cover modules and
-       reach them in both simulators, and request_all_slices aims at
-       c_request_all_slices and the requester port checker's cover. Their
-       entries stay in ``dv/coverage/exclusions.txt`` as known until a
-       coverage run shows them hit. c_clean_not_held needs a requester that
-       drops a line silently, for which the specification defines no check.
+     - Three cover points of the test plan are not reached
+     - c_request_all_slices (the requester port checker's cover) is aimed
+       at by request_all_slices but was not reached in its Verilator
+       coverage run. c_mem_reads_general_pool, a slice with all 50 general
+       entries reading memory, was reached before this release's changes
+       and not in the last CI run, and the test that reached it has not
+       been found again. c_clean_not_held needs a requester that drops a
+       line silently, for which the specification defines no check. All
+       three are listed as known in ``dv/coverage/exclusions.txt``. Lines
+       (99.8%) and branches (99.9%) meet the target in the last CI run.
    * - 14
      - The message model runs of ``make model`` miss their 300 s limit on
        a loaded machine

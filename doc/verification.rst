@@ -173,7 +173,7 @@ tests are given in the following table.
      - passes in the second simulator
    * - dt_binv_pool_slow
      - The same with snoop answers held back 100 cycles
-     - known issue
+     - passes
    * - dt_maint
      - C1 to C3 and I1 to I3, range edges, empty range, FLUSH
      - passes
@@ -350,7 +350,7 @@ fails when the case did not occur.
      - 128 full writes to one SLC set of one slice, whose dirty victims,
        and the writes that find every way locked, go to memory. With AWREADY held low the write-back buffer fills, and
        then with B held back the write table fills.
-     - known issue
+     - passes
    * - binv_pool_full
      - Seventeenth lines of eight full SF sets of one slice are read at
        once, with snoop answers held back 200 cycles, so that the four
@@ -399,7 +399,7 @@ message changes no line. The tests are given in the following table.
      - passes in the second simulator
    * - perr_once_no_data
      - FWD_NO_DATA for the ONCE of an I/O read
-     - known issue
+     - passes
    * - perr_bad_snp_state
      - BAD_SNP_STATE on FWD_SHARED (answered E and 7) and on INV (answered
        S and 5), with a later request that relies on the replacement state
