@@ -16,8 +16,8 @@ Present state
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators except the two
-swept seeds rand_io_mix_s1001 and rand_reset_s1001 (issues 16 and 17), which
-are marked ``known``. The design passes ``make lint``, ``make elab``,
+swept seeds rand_io_mix_s1001 and rand_reset_s1001 and rand_maint_s12
+(issues 16 and 17), which are marked ``known``. The design passes ``make lint``, ``make elab``,
 ``make formal`` and ``make mutants``. The other items are unmet targets,
 steps of the release flow that have not been run or have not closed, and
 weaknesses found by reasoning or by the checks.
@@ -204,6 +204,10 @@ each.
        is suspected. A repair was tried in a copy but not on a run that
        reaches the path, and it is not in the model. rand_reset_s1001
        passes in the second simulator, whose run takes another course.
+       rand_maint_s12 (rand_maint on seed 12, 2,000 cycles) fails in
+       Verilator in the same way, where a RD_UNIQUE in row R6 at cycle
+       10,012 snoops requester 15 and not requester 3, against the model's
+       presence vector. It passes in the second simulator.
    * - 17
      - rand_io_mix_s1001 fails in the second simulator on read data
      - In the drain after the 20,000 cycles, RD_SHARED (row R1) returned

@@ -662,6 +662,11 @@ The failures are listed as known issues 16 and 17. rand_io_mix with seed
 there on a different check (known issue 17). rand_reset with seed 1001
 passed in the second simulator, also run outside the sweep.
 
+rand_maint and dt_maint were also run on seeds 1 to 20 at their listed
+cycle counts, on the RTL as shipped. In the second simulator all 40 runs
+passed. In Verilator seeds 1 to 11 of both passed and seed 12 of
+rand_maint failed (known issue 16), and the rest were not run.
+
 =======
 Targets
 =======
