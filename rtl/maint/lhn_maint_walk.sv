@@ -554,13 +554,9 @@ module lhn_maint_walk
   assign maint_cfg_done = done_q;
   assign maint_cfg_walked = walked_q;
 
+  // The slice hash of the four lines' first line, whose bank bits are zero
   function automatic logic [BANK_WIDTH-1:0] fold_upper(input logic [UpperWidth-1:0] upper);
-    logic [BANK_WIDTH-1:0] fold;
-    fold = '0;
-    for (int chunk = 0; chunk < UpperWidth / BANK_WIDTH; chunk++) begin
-      fold ^= upper[BANK_WIDTH*chunk+:BANK_WIDTH];
-    end
-    return fold;
+    return slice_of({upper, BANK_WIDTH'(0), LINE_OFFSET_WIDTH'(0)});
   endfunction
 
 endmodule
