@@ -170,13 +170,11 @@ coverage:
 	if [[ -f $(firstword $(COVERAGE_TEST_LOG)) ]]; then \
 	  echo "coverage: using the test runs of $(COVERAGE_TEST_LOG), remove them to run the tests again"; \
 	else \
-	  rm -f $(COVERAGE_DIR)/sim/verilator/*.dat; \
 	  LHN_COVERAGE=1 LHN_VERILATOR_EXTRA="$(COVERAGE_VERILATOR)" LHN_SIMS=verilator LHN_TESTS="$(TESTS)" \
 	    dv/run_tests.sh $(COVERAGE_LISTS) 2>&1 | tee $(firstword $(COVERAGE_TEST_LOG)).part; \
 	  mv $(firstword $(COVERAGE_TEST_LOG)).part $(firstword $(COVERAGE_TEST_LOG)); \
 	fi; \
-	python3 dv/coverage/check_coverage.py --test-log $(COVERAGE_TEST_LOG) \
-	  --data-dir $(COVERAGE_DIR)/sim/verilator --exclusions $(COVERAGE_EXCLUSIONS) \
+	python3 dv/coverage/check_coverage.py --test-log $(COVERAGE_TEST_LOG) --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --limit $(COVERAGE_LIMIT) --keep '$(COVERAGE_KEEP)' --skip '$(COVERAGE_SKIP)' \
 	  --covers $(foreach pattern,$(COVERAGE_COVERS),'$(pattern)') \
 	  --sources $(foreach pattern,$(COVERAGE_SOURCES),'$(pattern)') --report $(COVERAGE_DIR)/report.txt || status=1; \

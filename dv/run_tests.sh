@@ -27,6 +27,12 @@ coverage=${LHN_COVERAGE:-}
 build_root=$PWD/build/${coverage:+coverage/}sim
 export LHN_SIM2_CACHE=$build_root/$sim2_name/cache
 
+# The builds are shared by every run of the tree, and each run keeps its
+# results, logs and build marks in a folder of its own, so that two runs at
+# once do not overwrite each other. The jobs find it through LHN_RUN_DIR.
+export LHN_RUN_DIR=${LHN_RUN_DIR:-$build_root/run.$(date -u +%Y%m%d-%H%M%S).$$}
+run_dir=$LHN_RUN_DIR
+
 # gcc 12 destroys the temporaries of a conditional expression twice when they
 # are arguments of a call that suspends, which aborts the class testbenches
 # with "free(): invalid pointer", so the generated C++ is built with gcc 14.
@@ -67,31 +73,36 @@ fail_pattern='%Error|(^|[^[:alnum:]_])(Error|ERROR|FATAL|Fatal)([^[:alnum:]_]|$)
 # Builds
 # -----------------------------------------------------------------------------
 
-# Builds a Verilator bench once, under a lock, for every test that shares it.
-# Sets build_dir, or build_error to the log of a failed build.
+# Builds a Verilator bench once per run, under a lock, for every test that
+# shares it. Verilator skips a bench whose sources and options have not
+# changed, so a later run pays only for what changed. Sets build_dir, or
+# build_error to the log of a failed build.
 verilator_build() {
-  local top=$1 file_list=$2 lock opt groups
-  build_dir=$build_root/verilator/$top.$(basename "$file_list" .f)
+  local top=$1 file_list=$2 lock opt groups name mark
+  name=$top.$(basename "$file_list" .f)
+  build_dir=$build_root/verilator/$name
+  mark=$run_dir/builds/$name
   build_error=
-  mkdir -p "$build_dir"
+  mkdir -p "$build_dir" "$run_dir/builds"
   exec {lock}>"$build_dir.lock"
   flock "$lock"
-  if [[ ! -f $build_dir/built && ! -f $build_dir/failed ]]; then
+  if [[ ! -f $mark.built && ! -f $mark.failed ]]; then
     opt=-O0
     [[ " $optimized_benches " == *" $top "* ]] && opt=-O1
     groups=0
     [[ " $grouped_benches " == *" $top "* ]] && groups=2
-    if timeout "$compile_limit" verilator "${verilator_flags[@]}" --output-groups "$groups" -f "$file_list" \
+    TIMEFORMAT='%U %S'
+    if { time timeout "$compile_limit" verilator "${verilator_flags[@]}" --output-groups "$groups" -f "$file_list" \
       -MAKEFLAGS "CXX=g++-14 OBJCACHE=$objcache OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-      --top-module "$top" -Mdir "$build_dir" -o "V$top" >"$build_dir/compile.log" 2>&1 </dev/null; then
-      touch "$build_dir/built"
+      --top-module "$top" -Mdir "$build_dir" -o "V$top" >"$mark.log" 2>&1 </dev/null; } 2>"$mark.time"; then
+      touch "$mark.built"
     else
-      touch "$build_dir/failed"
+      touch "$mark.failed"
     fi
   fi
   flock -u "$lock"
   exec {lock}>&-
-  [[ -f $build_dir/failed ]] && build_error=$build_dir/compile.log
+  [[ -f $mark.failed ]] && build_error=$mark.log
 }
 
 # -----------------------------------------------------------------------------
@@ -103,8 +114,8 @@ run_job() {
   local result=$1 name=$2 sim=$3 top=$4 file_list=$5 seed=$6 start=$SECONDS log code verdict cpu
   local -a command
   shift 6
-  log=$build_root/$sim/$name.log
-  mkdir -p "$build_root/$sim"
+  log=$run_dir/$sim/$name.log
+  mkdir -p "$run_dir/$sim"
 
   if [[ $sim == verilator ]]; then
     verilator_build "$top" "$file_list"
@@ -160,10 +171,9 @@ else
   mapfile -t test_lists < <(find dv -name tests.txt | sort)
 fi
 
-results=$build_root/results
-rm -rf "$results"
+results=$run_dir/results
+rm -rf "$results" "$run_dir/builds"
 mkdir -p "$results"
-rm -f "$build_root"/verilator/*/built "$build_root"/verilator/*/failed
 
 # Each row is index, known flag, name, simulator, then the job's arguments
 rows=()
@@ -296,6 +306,14 @@ for row in "${rows[@]}"; do
     if [[ $verdict == PASS ]]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
   fi
 done
+
+# CPU time of each Verilator build of this run
+for time_file in "$run_dir"/builds/*.time; do
+  [[ -f $time_file ]] || continue
+  printf 'build %-38s %s s CPU\n' "$(basename "$time_file" .time)" \
+    "$(awk '{ printf "%.0f", $1 + $2 }' "$time_file")"
+done
+echo "run folder: $run_dir"
 
 # The known-issue count comes first so that the last line is the count that gates CI
 echo "known issues: $known_passed passed, $known_failed failed"

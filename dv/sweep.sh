@@ -19,9 +19,11 @@ test_list=dv/top/tests.txt
 
 export LHN_RUN_LIMIT=${LHN_RUN_LIMIT:-3600}
 runner=dv/run_tests.sh
-build_root=$PWD/build/sim
-results=$build_root/sweep.${sims// /.}
-rm -rf "$results"
+
+# Results and logs in a folder of this sweep, builds shared with the test runs
+export LHN_RUN_DIR=${LHN_RUN_DIR:-$PWD/build/sim/sweep.$(date -u +%Y%m%d-%H%M%S).$$}
+results=$LHN_RUN_DIR/results
+rm -rf "$results" "$LHN_RUN_DIR/builds"
 mkdir -p "$results"
 
 # -----------------------------------------------------------------------------
@@ -79,7 +81,6 @@ fi
 
 # Every bench is built again, as in the test run, so that no stale build is used
 if [[ " $sims " == *" verilator "* ]]; then
-  rm -f "$build_root"/verilator/*/built "$build_root"/verilator/*/failed
   sort -u "$results/benches" | while read -r top file_list; do
     "$runner" --build "$top" "$file_list"
   done
@@ -110,5 +111,6 @@ while read -r _ _ job; do
 done <"$jobs_file"
 
 echo "sweep: $seeds seeds from $first_seed, $cycles cycles, $sim2_seeds seeds in the second simulator"
+echo "run folder: $LHN_RUN_DIR"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

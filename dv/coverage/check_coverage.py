@@ -84,11 +84,11 @@ def read_info(path, record):
     return counts
 
 
-def read_test_logs(paths, data_dir):
+def read_test_logs(paths):
     """Returns the data of the passing Verilator runs, the failures and the runs left out.
 
-    A test found in several logs counts by its row in the last of them, whose run
-    wrote its data file last."""
+    A run's data lies beside the log that its row names. A test found in several
+    logs counts by its row in the last of them."""
     rows = {}
     failed = 0
     for path in paths:
@@ -100,14 +100,14 @@ def read_test_logs(paths, data_dir):
         for line in lines:
             match = ROW_PATTERN.match(line)
             if match and match.group(4) == "verilator":
-                rows[match.group(3)] = (match.group(1), match.group(2))
+                rows[match.group(3)] = (match.group(1), match.group(2), (match.group(5).split() or [""])[-1])
             elif match:
                 failed += not match.group(1) and match.group(2) != "PASS"
     files = []
     missing = []
     skipped = []
-    for name, (known, verdict) in sorted(rows.items()):
-        data = os.path.join(data_dir, name + ".log.dat")
+    for name, (known, verdict, log) in sorted(rows.items()):
+        data = log + ".dat"
         if verdict != "PASS":
             # Only passing runs count, and a failure outside the known issues fails the check
             skipped.append(f"{name} ({known or ''}{verdict})")
@@ -208,7 +208,6 @@ def main():
     parser = argparse.ArgumentParser(description="Sum coverage data and check it")
     parser.add_argument("--data", nargs="*", default=[], help="coverage data files")
     parser.add_argument("--test-log", nargs="*", default=[], help="output of the test runs that wrote the data")
-    parser.add_argument("--data-dir", help="folder of the Verilator runs' data")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--limit", type=float, required=True)
     parser.add_argument("--keep", default=r"^rtl/")
@@ -221,7 +220,7 @@ def main():
     status = 0
     data = list(args.data)
     if args.test_log:
-        files, failed, missing, skipped = read_test_logs(args.test_log, args.data_dir)
+        files, failed, missing, skipped = read_test_logs(args.test_log)
         data += files
         print(f"coverage: data of {len(files)} passing Verilator runs of {' '.join(args.test_log)}")
         for name in skipped:
