@@ -27,14 +27,16 @@ stop=()
 # Each run is pinned to a core of its own, found through a lock per core that
 # every run on the machine shares. With a second core free, the simulator's
 # helper thread keeps it busy, which nearly doubles the CPU time of a run and
-# does not shorten it. When every core is held, the run is not pinned.
-pin=()
-for cpu in $(taskset -pc $$ | awk -F': ' '{
+# does not shorten it. When every core is held, as on a machine loaded by
+# other work, the run shares a core picked by its process number instead.
+mapfile -t cpus < <(taskset -pc $$ | awk -F': ' '{
     n = split($2, ranges, ",")
     for (i = 1; i <= n; i++) {
       m = split(ranges[i], bounds, "-")
       for (c = bounds[1]; c <= bounds[m]; c++) print c
-    } }'); do
+    } }')
+pin=()
+for cpu in "${cpus[@]}"; do
   exec {core_lock}>"${TMPDIR:-/tmp}/lhn_core_$cpu.lock"
   if flock -n "$core_lock"; then
     pin=(taskset -c "$cpu")
@@ -42,6 +44,7 @@ for cpu in $(taskset -pc $$ | awk -F': ' '{
   fi
   exec {core_lock}>&-
 done
+[[ ${#pin[@]} -eq 0 && ${#cpus[@]} -gt 0 ]] && pin=(taskset -c "${cpus[$(($$ % ${#cpus[@]}))]}")
 
 "${pin[@]}" poppy sim --timescale 1ns/1ps -f "$file_list" --top "$top" --seed "$seed" --threads 1 \
   --build-threads 1 "${cache[@]}" "${stop[@]}" --status "$status" "$@"
