@@ -120,8 +120,8 @@ gatesim:
 
 FORMAL_JOBS ?= $(sort $(wildcard dv/formal/*.sby))
 
-# Jobs run at once, each on one core
-FORMAL_PARALLEL ?= 2
+# Jobs run at once, one per core
+FORMAL_PARALLEL ?= $(shell nproc)
 
 # A job passes only on PASS, so a failed, undecided or crashed proof fails
 formal:

@@ -1147,10 +1147,11 @@ limit of 1,800 s and a run one of 900 s, and the report gives the wall-clock
 and CPU time of every run.
 
 Each run in the second simulator is pinned to a core that no other such run
-on the machine holds, and runs unpinned when every core is held. Unpinned,
-its helper thread keeps a second core busy without shortening the run: a
-top-level test took 22 s of CPU time pinned, 39 s with idle cores beside it
-and 58 s in a 2-core CI run, in about the same wall-clock time.
+on the machine holds. When every core is held, it shares a core picked by its
+process number rather than run unpinned. Unpinned, its helper thread keeps a
+second core busy without shortening the run: a top-level test took 22 s of
+CPU time pinned, 39 s with idle cores beside it and 58 s in a 2-core CI run,
+in about the same wall-clock time.
 
 Every run of ``make test`` keeps its results and logs in a folder of its own
 (``build/sim/run.<time>.<process>``, or ``LHN_RUN_DIR``), so two runs in one
