@@ -1143,7 +1143,7 @@ first, the bench with the most tests ahead because the top-level bench takes
 the longest to build. The runs in the second simulator come next and the
 Verilator runs last, each group with the random tests ahead, so that no run
 waits for its build and no long run ends the queue. A build has a wall-clock
-limit of 1,800 s and a run one of 900 s, and the report gives the wall-clock
+limit of 3,600 s and a run one of 900 s, and the report gives the wall-clock
 and CPU time of every run.
 
 Each run in the second simulator is pinned to a core that no other such run

@@ -10,8 +10,10 @@ set -uo pipefail
 # Settings
 # -----------------------------------------------------------------------------
 
-# Wall-clock limits in seconds, for one build and for one run
-compile_limit=${LHN_COMPILE_LIMIT:-1800}
+# Wall-clock limits in seconds, for one build and for one run. The top-level
+# bench with coverage was cut off at 1,800 s on a loaded machine, and on 2
+# cores it shares them with the runs of the second simulator.
+compile_limit=${LHN_COMPILE_LIMIT:-3600}
 run_limit=${LHN_RUN_LIMIT:-900}
 
 # One job per core, but at most one per 4 GB of memory, because a top-level
