@@ -1278,10 +1278,10 @@ constant changed to 2. These jobs are not part of CI.
 Measured time
 -------------
 
-CI aims at ten minutes, and on a machine of 2 cores ``.ci/run`` must finish
-within 30 minutes. That limit is not met. The complete runs of ``.ci/run``
-on a clean clone with an empty home directory are given in the following
-table, each with the wall-clock and CPU time of the whole run.
+CI aims at half an hour on a machine of 2 cores. That aim is not met. The
+complete runs of ``.ci/run`` on a clean clone with an empty home directory
+are given in the following table, each with the wall-clock and CPU time of
+the whole run.
 
 .. list-table::
    :header-rows: 1
@@ -1309,6 +1309,12 @@ table, each with the wall-clock and CPU time of the whole run.
      - 5,751 s
      - io_bursts failed in the second simulator on a wrapping I/O write
        whose slots crossed the end of the slot ring, since fixed
+   * - Run of the last landing, coverage in the test stage
+     - 8
+     - 1,906 s
+     - 9,993 s
+     - About 85 minutes on 2 cores, of which the builds take about 4,000 s
+       of CPU time
 
 The 2-core runs were pinned with ``taskset -c 0,1`` while other work loaded
 the remaining six cores. From the CPU time of the last 8-core run, a 2-core
@@ -1346,3 +1352,66 @@ in the following table.
    * - The 30 mutant test runs, in full and ending at the first error
      - 253 s
      - 32 s
+
+A run on 2 cores (``taskset -c 6,7``) of commit 70c23ca, from a clean clone
+with an empty home directory, was stopped after 60 minutes. Other work held
+the machine at a load average of 28 to 60, and each compile of the run got
+about a fifth of a core. ``make lint`` took 231 s and 168 s of CPU time, and
+in the 56 minutes of ``make test`` only three unit benches were built. An
+earlier ``make test`` with coverage on the same machine lost its top-level
+bench to the build limit, then 1,800 s, and two runs in the second simulator
+of a later one hit the run limit of 900 s after 36 s of CPU time. None of
+these runs gives a figure for the present suite, and the build time of the
+top-level bench was not measured.
+
+The CPU time of each Verilator build with coverage in that earlier run, on
+commit 10c7470 with the same benches and options, is given in the following
+table. The figures of the three benches that the 2-core run also built are
+in parentheses. The unit benches took 2,283 s in all, more than half of the
+build time of the last landing, and the three largest, built at ``-O1``,
+took 1,118 s of it.
+
+===================  ===============  ===============
+Bench                C++ level        CPU time
+===================  ===============  ===============
+tb_io_port           ``-O1``          408 s
+tb_fabric            ``-O1``          391 s
+tb_tracker           ``-O1``          319 s (345 s)
+tb_slc_data          ``-O0``          294 s
+tb_cfg_ras           ``-O0``          146 s
+tb_env_selftest      ``-O0``          137 s
+tb_pipe              ``-O0``          102 s (77 s)
+tb_mem_if            ``-O0``          95 s
+tb_trkpipe           ``-O1``          70 s (63 s)
+tb_atomic            ``-O0``          70 s
+tb_maint_walk        ``-O0``          62 s
+tb_snoop             ``-O0``          54 s
+tb_req_port          ``-O0``          43 s
+tb_slice_dout        ``-O0``          37 s
+Eight others         both             5 to 12 s each, 55 s in all
+tb_top               ``-O1``          not measured
+===================  ===============  ===============
+
+Single runs in the second simulator on the same machine are given in the
+following table. Every run passed.
+
+=========================================  ===========
+Run                                        CPU time
+=========================================  ===========
+smoke_read, bench taken from the cache     4.8 s
+smoke_read, empty cache                    10.9 s
+smoke_read, no cache                       8.9 s
+rand_coherence, 4,000 cycles               62 s
+rand_coherence_b, 4,000 cycles             83 s
+rand_one_line, 8,000 cycles                91 s
+rand_large, 2,000 cycles                   88 s
+rand_io_mix on seed 1001, 20,000 cycles    177 s
+=========================================  ===========
+
+Every Verilator bench is built once per run, and the second simulator
+compiles each bench once into its cache. The mutants run in the second
+simulator, and lint and the elaboration check build no bench, so no bench is
+built twice. ``make coverage`` reads the data of the test stage. The
+20,000-cycle seeds stay in the test list as known issues, because a failing
+test stays in the suite. Shorter random runs were not adopted, because
+coverage could not be measured with them.
