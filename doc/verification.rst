@@ -1154,20 +1154,22 @@ CPU time pinned, 39 s with idle cores beside it and 58 s in a 2-core CI run,
 in about the same wall-clock time.
 
 Every run of ``make test`` keeps its results and logs in a folder of its own
-(``build/sim/run.<time>.<process>``, or ``LHN_RUN_DIR``), so two runs in one
-tree can go at once. The builds are shared by all runs, each built under a
-lock by the first run that needs it, and the summary names the run's folder
-and the CPU time of each build it made. ``make sweep`` keeps its runs in a
-``build/sim/sweep.*`` folder in the same way.
+(``run.<time>.<process>`` beside the builds, or ``LHN_RUN_DIR``), so two runs
+in one tree can go at once. The folders are kept until ``make clean``. The
+builds are shared by all runs. Each run builds a bench once, under the
+bench's lock, and Verilator skips a bench whose sources and options have not
+changed. The summary names the run's folder and the CPU time of each build.
+``make sweep`` keeps its runs in a ``build/sim/sweep.*`` folder in the same
+way.
 
 With ``LHN_COVERAGE`` set, which CI does for the test stage, the Verilator
 benches are built with line, branch and cover property coverage in
 ``build/coverage/sim``, and each Verilator run writes its data beside its log
 (``<run folder>/verilator/<test>.log.dat``). ``make coverage`` finds the data
-through the log paths in the summary of that stage and runs nothing again. The testbenches, the
-bound checkers and the memory models are not instrumented for lines and
-branches (``dv/coverage.vlt``), because they are not counted, but the cover
-properties of the checkers are collected.
+through the log paths in the summary of that stage and runs nothing again.
+The testbenches, the bound checkers and the memory models are not
+instrumented for lines and branches (``dv/coverage.vlt``), because they are
+not counted, but the cover properties of the checkers are collected.
 
 The Verilator build options are given in the following table.
 
