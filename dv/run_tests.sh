@@ -312,8 +312,9 @@ done
 # CPU time of each Verilator build of this run
 for time_file in "$run_dir"/builds/*.time; do
   [[ -f $time_file ]] || continue
-  printf 'build %-38s %s s CPU\n' "$(basename "$time_file" .time)" \
-    "$(awk '{ printf "%.0f", $1 + $2 }' "$time_file")"
+  build_cpu="$(awk '{ printf "%.0f", $1 + $2 }' "$time_file") s CPU"
+  [[ -f ${time_file%.time}.failed ]] && build_cpu="failed, see ${time_file%.time}.log"
+  printf 'build %-38s %s\n' "$(basename "$time_file" .time)" "$build_cpu"
 done
 echo "run folder: $run_dir"
 
