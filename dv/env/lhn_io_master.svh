@@ -355,6 +355,7 @@ class lhn_io_master;
       writes_out[int'(b.id)].push_back(b);
       if (!b.illegal) begin
         write_lines(b, be, data);
+        foreach (be[line]) if (lhn_trace::on(line)) lhn_trace::note(line, b.str());
         foreach (be[line]) void'(ref_home.io_write_line(b.serial, int'(b.id), line, be[line], data[line], b.pred));
         ref_home.io_write_begin(b.serial);
       end

@@ -244,6 +244,9 @@ class lhn_mem_model;
       rd.due  = lhn_clock::now + longint'(rng.range(int'(cfg.mem_read_lat_min), int'(cfg.mem_read_lat_max)));
       rd.data = store.read(line);
       rd.resp = AXI_RESP_OKAY;
+      if (lhn_trace::on(line)) begin
+        lhn_trace::note(line, $sformatf("memory %0d AR id %0d data %0128h", slice, rd.id, rd.data));
+      end
       rd.bad_beats = 2'b11;
       if (wr_line.exists(line) && wr_line[line] > 0) begin
         fail($sformatf("read of line %0s issued before the B response of its write", lhn_addr_str(line)));
@@ -278,6 +281,10 @@ class lhn_mem_model;
           read_errors++;
           lhn_log::info(2, $sformatf("memory %0d: read of line %0s ID %0d failed", slice, lhn_addr_str(cur_r.line),
                                      cur_r.id));
+        end
+        if (lhn_trace::on(cur_r.line)) begin
+          lhn_trace::note(cur_r.line, $sformatf("memory %0d R id %0d done%0s", slice, cur_r.id,
+                                                cur_r.failed ? " failed" : ""));
         end
         ref_home.on_mem_read(slice, cur_r.id, cur_r.line, cur_r.failed);
         cur_r = null;
@@ -318,6 +325,10 @@ class lhn_mem_model;
       wr.line = line;
       wr.due  = lhn_clock::now + longint'(rng.range(int'(cfg.mem_write_lat_min), int'(cfg.mem_write_lat_max)));
       wr.resp = wr_err_resp.exists(line) ? wr_err_resp[line] : AXI_RESP_OKAY;
+      if (lhn_trace::on(line)) begin
+        lhn_trace::note(line, $sformatf("memory %0d write id %0d data %0128h", slice, wr.id,
+                                        {beat1.data, beat0.data}));
+      end
       if (wr.resp == AXI_RESP_OKAY) store.write(line, {beat1.data, beat0.data}, {beat1.strb, beat0.strb});
       ref_home.on_mem_write(slice, line, {beat1.data, beat0.data});
       if (wr.resp != AXI_RESP_OKAY) ref_home.on_mem_write_failed(line, store.read(line));
@@ -331,6 +342,9 @@ class lhn_mem_model;
           writes.delete(i);
           break;
         end
+      end
+      if (lhn_trace::on(cur_b.line)) begin
+        lhn_trace::note(cur_b.line, $sformatf("memory %0d B id %0d", slice, cur_b.id));
       end
       wr_line[cur_b.line]--;
       writes_out--;

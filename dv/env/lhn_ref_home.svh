@@ -252,6 +252,11 @@ class lhn_ref_home;
   function void set_home(lhn_ref_line rec, ref lhn_ref_value values[$]);
     rec.home.delete();
     foreach (values[i]) add_unique(rec.home, values[i]);
+    if (lhn_trace::on(rec.line)) begin
+      foreach (rec.home[i]) lhn_trace::note(rec.line, $sformatf("model value %0d of %0d: %0s", i + 1,
+                                                                rec.home.size(),
+                                                                rec.home[i].str()));
+    end
     note_home(rec);
   endfunction
 
@@ -342,6 +347,11 @@ class lhn_ref_home;
     id = int'(req.txn_id);
     lhn_log::info(2, $sformatf("REQ port %0d %0s txn %0d addr %012h resend %0d", port, req.opcode.name(),
                                req.txn_id, req.addr, req.resend));
+    if (lhn_trace::on(req.addr[PA_WIDTH-1:LINE_OFFSET_WIDTH])) begin
+      lhn_trace::note(req.addr[PA_WIDTH-1:LINE_OFFSET_WIDTH],
+                      $sformatf("REQ port %0d %0s txn %0d addr %012h resend %0d", port, req.opcode.name(),
+                                req.txn_id, req.addr, req.resend));
+    end
     t  = by_id[port][id];
     if (req.resend) begin
       if (t == null || !t.waiting_grant) begin
@@ -413,6 +423,10 @@ class lhn_ref_home;
       default: ;
     endcase
     t = by_id[port][id];
+    if (t != null && lhn_trace::on(t.line)) begin
+      lhn_trace::note(t.line, $sformatf("RSP out port %0d %0s txn %0d htid %02h state %0s", port, msg.opcode.name(),
+                                        msg.txn_id, msg.htid, msg.state.name()));
+    end
     if (t == null) begin
       fail($sformatf("port %0d: %0s for txn_id %0d, which has no outstanding request (lost or duplicated)",
                      port, msg.opcode.name(), id));
@@ -514,6 +528,12 @@ class lhn_ref_home;
                                dat.txn_id, dat.htid, dat.beat, dat.state.name()));
     t = by_id[port][int'(dat.txn_id)];
     if (int'(dat.tgt_port) != port) fail($sformatf("port %0d: DAT out beat names tgt_port %0d", port, dat.tgt_port));
+    if (t != null && lhn_trace::on(t.line)) begin
+      lhn_trace::note(t.line,
+                      $sformatf("DAT out port %0d %0s txn %0d htid %02h beat %0d %0s poison %0d err %0d be %08h %064h",
+                                port, dat.opcode.name(), dat.txn_id, dat.htid, dat.beat, dat.state.name(),
+                                dat.poison, dat.resp_err, dat.be, dat.data));
+    end
     if (t == null) begin
       fail($sformatf("port %0d: DAT out %0s for txn_id %0d, which has no outstanding request",
                      port, dat.opcode.name(), dat.txn_id));
@@ -605,6 +625,10 @@ class lhn_ref_home;
     int           htid;
     lhn_log::info(2, $sformatf("SNP port %0d %0s line %0s htid %02h", port, snp.opcode.name(),
                                lhn_addr_str(snp.line_addr), snp.htid));
+    if (lhn_trace::on(snp.line_addr)) begin
+      lhn_trace::note(snp.line_addr, $sformatf("SNP port %0d %0s htid %02h fwd port %0d txn %0d", port,
+                                               snp.opcode.name(), snp.htid, snp.fwd_port, snp.fwd_txn_id));
+    end
     rec  = get_line(snp.line_addr);
     htid = int'(snp.htid);
     if (snoop_out[port].exists(htid)) begin
@@ -704,6 +728,10 @@ class lhn_ref_home;
         return;
       end
       sn           = snoop_out[port][htid];
+      if (lhn_trace::on(sn.line)) begin
+        lhn_trace::note(sn.line, $sformatf("RSP in port %0d SNP_RESP htid %02h %0s to home %0d forwarded %0d",
+                                           port, htid, rsp.new_state.name(), rsp.data_to_home, rsp.forwarded));
+      end
       sn.resp_seen = 1'b1;
       sn.rsp       = rsp;
       screen_answer(port, sn);
@@ -724,6 +752,9 @@ class lhn_ref_home;
       return;
     end
     t     = wait_ack[port][htid];
+    if (lhn_trace::on(t.line)) begin
+      lhn_trace::note(t.line, $sformatf("RSP in port %0d COMP_ACK htid %02h", port, htid));
+    end
     t.ack = 1'b1;
     wait_ack[port].delete(htid);
     end_txn(t);
@@ -749,6 +780,10 @@ class lhn_ref_home;
           return;
         end
         t = wait_wdata[port][htid];
+        if (lhn_trace::on(t.line)) begin
+          lhn_trace::note(t.line, $sformatf("DAT in port %0d DAT_WRITE htid %02h beat %0d poison %0d be %08h %064h",
+                                            port, htid, beat, dat.poison, dat.be, dat.data));
+        end
         if (t.op == OP_ATOMIC) begin
           if (beat != 0) fail($sformatf("%0s: operand on beat 1", t.str()));
           t.operand    = dat.data[127:0];
@@ -781,6 +816,10 @@ class lhn_ref_home;
           return;
         end
         sn = snoop_out[port][htid];
+        if (lhn_trace::on(sn.line)) begin
+          lhn_trace::note(sn.line, $sformatf("DAT in port %0d %0s htid %02h beat %0d poison %0d %064h", port,
+                                             dat.opcode.name(), htid, beat, dat.poison, dat.data));
+        end
         if (dat.opcode == DAT_SNOOP) begin
           if (beat != sn.data_beats) fail($sformatf("port %0d: snoop data beat %0d out of order", port, beat));
           sn.data[beat*256+:256] = dat.data;
@@ -954,6 +993,10 @@ class lhn_ref_home;
       end
     end
     io_writes[burst].push_back(op);
+    if (lhn_trace::on(line)) begin
+      lhn_trace::note(line, $sformatf("I/O write burst %0d id %0d op %0d be %016h %0128h", burst, axi_id, op.serial,
+                                      be, data));
+    end
     lhn_log::info(2, $sformatf("I/O write burst %0d id %0d line %0s be %016h op %0d", burst, axi_id,
                                lhn_addr_str(line), be, op.serial));
     return op;
@@ -986,6 +1029,10 @@ class lhn_ref_home;
       lhn_ref_line rec;
       op  = io_writes[burst][i];
       rec = get_line(op.line);
+      if (lhn_trace::on(op.line)) begin
+        lhn_trace::note(op.line, $sformatf("I/O B burst %0d op %0d %0s", burst, op.serial,
+                                           slverr ? "SLVERR" : "OKAY"));
+      end
       if (mem_err_since(rec, op.start)) err_seen = 1'b1;
       if (rec.act != null) begin
         op.end_deferred = 1'b1;
@@ -1055,6 +1102,10 @@ class lhn_ref_home;
     bit           ok;
     int           first;
     rec   = get_line(op.line);
+    if (lhn_trace::on(op.line)) begin
+      lhn_trace::note(op.line, $sformatf("I/O read burst %0d bytes %016h %0128h%0s", op.burst, mask, data,
+                                         slverr ? " SLVERR" : ""));
+    end
     first = 0;
     foreach (rec.past_cycle[i]) if (rec.past_cycle[i] < op.start) first = i;
     for (int i = first; i < rec.past.size(); i++) legal.push_back(rec.past[i]);
@@ -1575,6 +1626,9 @@ class lhn_ref_home;
     lhn_ref_line rec;
     rec      = get_line(a.line);
     lhn_log::info(2, $sformatf("commit %0s row %0s", a.str(), (w != null) ? w.dec.row : "none"));
+    if (lhn_trace::on(a.line)) begin
+      lhn_trace::note(a.line, $sformatf("model commit %0s row %0s", a.str(), (w != null) ? w.dec.row : "none"));
+    end
     a.closed = 1'b1;
     if (rec.act == a) rec.act = null;
     if (w == null) return;

@@ -321,3 +321,41 @@ endfunction
 function automatic bit lhn_is_eviction(lhn_opcode_e op);
   return op == OP_WB_DIRTY || op == OP_WB_CLEAN || op == OP_EVICT;
 endfunction
+
+// -----------------------------------------------------------------------------
+// Line trace
+// -----------------------------------------------------------------------------
+
+// With +trace_line=<byte address>[,<byte address>...] every message and
+// reference value of those lines is printed, from the ports and the model
+class lhn_trace;
+  static bit lines[lhn_laddr_t];
+  static bit loaded;
+
+  static function void load();
+    string text;
+    string item;
+    longint unsigned addr;
+    loaded = 1'b1;
+    if (!$value$plusargs("trace_line=%s", text)) return;
+    item = "";
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ",") begin
+        if (item.len() > 2 && item.substr(0, 1) inside {"0x", "0X"}) item = item.substr(2, item.len() - 1);
+        if (item.len() > 0 && $sscanf(item, "%h", addr) == 1) lines[lhn_laddr_t'(addr >> LINE_OFFSET_WIDTH)] = 1'b1;
+        item = "";
+      end else begin
+        item = {item, string'(text[i])};
+      end
+    end
+  endfunction
+
+  static function bit on(lhn_laddr_t line);
+    if (!loaded) load();
+    return lines.exists(line);
+  endfunction
+
+  static function void note(lhn_laddr_t line, string msg);
+    if (on(line)) $display("cycle %0d: trace %0s %0s", lhn_clock::now, lhn_addr_str(line), msg);
+  endfunction
+endclass
