@@ -313,6 +313,25 @@ class lhn_ref_home;
     return value;
   endfunction
 
+  // A back-invalidation or maintenance transaction writes its owner's data
+  // as soon as it arrives, but may stay open here until a snoop that another
+  // outcome expects is ruled out (try_close). The data is therefore a value
+  // of the line from its arrival for I/O reads and memory writes.
+  function void owner_data_home(lhn_ref_snoop sn);
+    lhn_ref_line  rec;
+    lhn_ref_value value;
+    if (!sn.rsp.data_to_home || sn.act == null || !(sn.act.kind inside {AK_BINV, AK_MAINT})) return;
+    rec   = get_line(sn.line);
+    value = value_of(sn.data, sn.poison);
+    rec.past.push_back(value.copy());
+    rec.past_cycle.push_back(lhn_clock::now);
+    add_unique(rec.written, value);
+    while (rec.written.size() > 64) void'(rec.written.pop_front());
+    if (lhn_trace::on(rec.line)) begin
+      lhn_trace::note(rec.line, $sformatf("model owner data at home: %0s", value.str()));
+    end
+  endfunction
+
   // Owner data replaces the home value; the I/O writes it holds carry over
   function void home_from_owner(lhn_ref_line rec, lhn_line_t data, bit [1:0] beat_poison);
     lhn_ref_value values[$];
@@ -738,6 +757,7 @@ class lhn_ref_home;
       if (sn.done()) begin
         sn.done_cycle = lhn_clock::now;
         snoop_out[port].delete(htid);
+        owner_data_home(sn);
       end
       check_consistent(sn.act);
       try_close(sn.act);
@@ -845,6 +865,7 @@ class lhn_ref_home;
         if (sn.done()) begin
           sn.done_cycle = lhn_clock::now;
           snoop_out[port].delete(htid);
+          owner_data_home(sn);
         end
         try_close(sn.act);
       end
