@@ -41,6 +41,10 @@ class lhn_io_burst;
   longint                done_cycle;
   lhn_io_rop             rops[lhn_laddr_t];
 
+  // Bytes returned by a read, by line
+  lhn_line_t             rdata[lhn_laddr_t];
+  bit [63:0]             rmask[lhn_laddr_t];
+
   constraint legal_c {
     burst inside {AXI_BURST_FIXED, AXI_BURST_INCR, AXI_BURST_WRAP};
     size <= 5;
@@ -450,6 +454,12 @@ class lhn_io_master;
         data[offset*8+:8]     = r.data[lane*8+:8];
       end
       ref_home.io_read_bytes(b.rops[line], mask, data, r.resp == AXI_RESP_SLVERR);
+      if (!b.rdata.exists(line)) begin
+        b.rdata[line] = '0;
+        b.rmask[line] = '0;
+      end
+      b.rdata[line] = lhn_merge(b.rdata[line], data, mask);
+      b.rmask[line] |= mask;
     end
     if (r.resp == AXI_RESP_SLVERR) b.slverr = 1'b1;
     b.beats_done++;

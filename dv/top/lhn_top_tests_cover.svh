@@ -425,3 +425,69 @@
       $display("ptl_write_early_io_read: %0d of 8 I/O reads ended before the write's COMP", early);
       check(early > 0, "no I/O read ended before the write's COMP");
     endtask
+
+    // -------------------------------------------------------------------------
+    // Internal transaction held open in the reference
+    // -------------------------------------------------------------------------
+
+    bit held_walk_done;
+
+    // A sharer's EVICT is served and its COMP held back by RSP out ready, then
+    // a CLEAN_INV takes the owner's dirty line to memory (row I2). Until the
+    // COMP arrives the reference cannot rule out an INV to the sharer, so it
+    // keeps the walk's transaction open while an I/O read of the line ends.
+    task maint_held_io_read();
+      lhn_laddr_t  line;
+      lhn_line_t   owner_data;
+      lhn_rn_op    evict;
+      lhn_io_burst b;
+      int unsigned ready_pct;
+      int unsigned low_max;
+      int          prior;
+      int          count;
+      bit          held;
+      line       = fresh_line();
+      setup(line, "O");
+      owner_data = env.rn[1].cache[line].data;
+      prior      = hits("I2");
+
+      // EVICT answered, its COMP waiting at the port
+      ready_pct         = cfg.rsp_ready_pct;
+      low_max           = cfg.ready_low_max;
+      cfg.rsp_ready_pct = 0;
+      cfg.ready_low_max = 4000;
+      evict = env.rn[2].issue(OP_EVICT, line);
+      for (count = 0; count < 500 && env.rn[2].vif.hn_rn_rsp_valid !== 1'b1; count++) env.wait_cycles(1);
+      check(env.rn[2].vif.hn_rn_rsp_valid === 1'b1, "the EVICT was not answered within 500 cycles");
+
+      // CLEAN_INV of the line, and an I/O read once the owner has answered
+      held_walk_done = 1'b0;
+      fork
+        begin
+          maint(MAINT_CLEAN_INV, line, line + 1);
+          held_walk_done = 1'b1;
+        end
+      join_none
+      for (count = 0; count < 2000 && env.rn[1].state_of(line) != CS_I; count++) env.wait_cycles(1);
+      b = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, 5);
+      env.io.submit(b);
+      env.wait_burst(b);
+      held = !evict.done && env.rn[2].state_of(line) == CS_S;
+
+      // Release the COMP and let the walk finish
+      cfg.rsp_ready_pct = ready_pct;
+      cfg.ready_low_max = low_max;
+      env.wait_op(evict);
+      while (!held_walk_done) env.wait_cycles(10);
+
+      $display("maint_held_io_read: I/O read ended %0s the EVICT's COMP, sharer %0s snooped",
+               held ? "before" : "after", held ? "not" : "possibly");
+      check(held, "the I/O read did not end while the EVICT's COMP was held and the sharer unsnooped");
+      check(b.rmask.exists(line) && b.rmask[line] == '1 && b.rdata[line] == owner_data,
+            "the I/O read did not return the owner's data that the CLEAN_INV took home");
+
+      // The next request on the line closes the walk's transaction in the reference
+      do_op(3, OP_RD_SHARED, line);
+      check(hits("I2") > prior, "row I2 was not reached");
+      release_line(line);
+    endtask
