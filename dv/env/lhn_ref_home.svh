@@ -2068,7 +2068,7 @@ class lhn_ref_home;
     begin
       bit tracked[lhn_laddr_t];
       tracked = sf_lines[key];
-      foreach (tracked[line]) if (!all_leaving(lines[line])) count++;
+      foreach (tracked[line]) if (!all_leaving(lines[line]) && !way_freed(lines[line])) count++;
     end
     if (count > SF_WAYS) begin
       string text;
@@ -2079,6 +2079,15 @@ class lhn_ref_home;
       fail($sformatf("slice %0d SF set %0d tracks %0d lines, more than its %0d ways:%0s",
                      lhn_slice_of_line(rec.line), sf_set_of(rec.line), count, SF_WAYS, text));
     end
+  endfunction
+
+  // A back-invalidation or CLEAN_INV that is complete in one of its outcomes
+  // has freed its way, though the reference may keep it open (try_close)
+  function bit way_freed(lhn_ref_line rec);
+    lhn_ref_act a;
+    a = rec.act;
+    if (a == null || !(a.kind == AK_BINV || (a.kind == AK_MAINT && a.op == OP_CLEAN_INV))) return 1'b0;
+    return any_complete(a);
   endfunction
 
   function bit all_leaving(lhn_ref_line rec);
