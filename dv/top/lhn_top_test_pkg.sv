@@ -439,6 +439,7 @@ package lhn_top_test_pkg;
         "request_all_slices":     request_all_slices();
         "ptl_write_early_io_read": ptl_write_early_io_read();
         "maint_held_io_read":     maint_held_io_read();
+        "binv_held_io_read":      binv_held_io_read();
         default: begin
           fail($sformatf("no test named %0s", test));
           $fatal(1, "unknown test");

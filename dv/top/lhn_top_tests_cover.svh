@@ -491,3 +491,67 @@
       check(hits("I2") > prior, "row I2 was not reached");
       release_line(line);
     endtask
+
+    // The same window for a back-invalidation (row B2). Every line of a full
+    // SF set is O with a sharer whose EVICT waits for its COMP, so that any
+    // victim of the seventeenth line's lookup is held open in the reference.
+    task binv_held_io_read();
+      lhn_laddr_t  lines[SF_WAYS];
+      lhn_line_t   owner_data[SF_WAYS];
+      lhn_rn_op    evicts[SF_WAYS];
+      lhn_rn_op    read;
+      lhn_io_burst b;
+      int unsigned ready_pct;
+      int unsigned low_max;
+      int          prior;
+      int          victim;
+      int          count;
+      bit          held;
+      for (int i = 0; i < SF_WAYS; i++) begin
+        lines[i] = sf_set_line(2, 11'h1A7, i);
+        do_op(i % 8, OP_RD_UNIQUE, lines[i]);
+        store(i % 8, lines[i]);
+        do_op(8 + i % 8, OP_RD_SHARED, lines[i]);
+        owner_data[i] = env.rn[i % 8].cache[lines[i]].data;
+      end
+      prior = hits("B2");
+
+      // EVICTs answered, their COMPs waiting at the ports
+      ready_pct         = cfg.rsp_ready_pct;
+      low_max           = cfg.ready_low_max;
+      cfg.rsp_ready_pct = 0;
+      cfg.ready_low_max = 4000;
+      foreach (lines[i]) evicts[i] = env.rn[8 + i % 8].issue(OP_EVICT, lines[i]);
+      env.wait_cycles(300);
+
+      // The seventeenth line's read back-invalidates one of them
+      read   = env.rn[0].issue(OP_RD_SHARED, sf_set_line(2, 11'h1A7, SF_WAYS));
+      victim = -1;
+      for (count = 0; count < 2000 && victim < 0; count++) begin
+        foreach (lines[i]) if (victim < 0 && env.rn[i % 8].state_of(lines[i]) == CS_I) victim = i;
+        if (victim < 0) env.wait_cycles(1);
+      end
+      check(victim >= 0, "no owner of the full set was invalidated within 2,000 cycles");
+      if (victim < 0) victim = 0;
+      b = env.io.make(1'b0, lhn_addr_of(lines[victim]), AXI_BURST_INCR, 5, 1, 6);
+      env.io.submit(b);
+      env.wait_burst(b);
+      held = !evicts[victim].done && env.rn[8 + victim % 8].state_of(lines[victim]) == CS_S;
+
+      // Release the COMPs
+      cfg.rsp_ready_pct = ready_pct;
+      cfg.ready_low_max = low_max;
+      env.wait_op(read);
+      foreach (evicts[i]) env.wait_op(evicts[i]);
+
+      $display("binv_held_io_read: line %0d back-invalidated, I/O read ended %0s the EVICT's COMP", victim,
+               held ? "before" : "after");
+      check(held, "the I/O read did not end while the EVICT's COMP was held and the sharer unsnooped");
+      check(b.rmask.exists(lines[victim]) && b.rmask[lines[victim]] == '1 &&
+            b.rdata[lines[victim]] == owner_data[victim],
+            "the I/O read did not return the owner's data that the back-invalidation took home");
+      do_op(3, OP_RD_SHARED, lines[victim]);
+      check(hits("B2") > prior, "row B2 was not reached");
+      foreach (env.rn[p]) env.rn[p].evict_all();
+      env.quiesce();
+    endtask
