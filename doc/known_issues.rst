@@ -15,12 +15,12 @@ Present state
 
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
-top-level test of ``make test`` passes in both simulators except the two
-swept seeds rand_io_mix_s1001 and rand_reset_s1001 and rand_maint_s12
-(issues 16 and 17), which are marked ``known``. The design passes ``make lint``, ``make elab``,
-``make formal`` and ``make mutants``. The other items are unmet targets,
-steps of the release flow that have not been run or have not closed, and
-weaknesses found by reasoning or by the checks.
+top-level test of ``make test`` passes in both simulators except the swept
+seeds rand_io_mix_s1001, rand_reset_s1001 and rand_maint_s12, which fail in
+Verilator (issue 16) and are marked ``known``. The design passes
+``make lint``, ``make elab``, ``make formal`` and ``make mutants``. The other
+items are unmet targets, steps of the release flow that have not been run or
+have not closed, and weaknesses found by reasoning or by the checks.
 
 ==========
 Known list
@@ -191,7 +191,7 @@ each.
        table and link queue changes.
    * - 16
      - rand_io_mix_s1001 and rand_reset_s1001 fail in Verilator on a
-       SNP_INV to requester 0 that the reference model does not expect
+       SNP_INV that the reference model does not expect
      - In both runs requester 0 took the line S, sent an eviction (WB_CLEAN
        at cycle 17764 on line 0xa1640, EVICT at cycle 5130 on line
        0xb3f00) that was retried and resent, and was snooped with SNP_INV
@@ -207,18 +207,18 @@ each.
        rand_maint_s12 (rand_maint on seed 12, 2,000 cycles) fails in
        Verilator in the same way, where a RD_UNIQUE in row R6 at cycle
        10,012 snoops requester 15 and not requester 3, against the model's
-       presence vector. It passes in the second simulator.
+       presence vector. It passes in the second simulator. On the RTL of
+       commit 10c7470, rand_io_mix_s1001 fails in Verilator at cycle 5515
+       instead. Traced with ``+trace_line``, requester 15 took line 0x99180
+       S, its EVICT was retried and resent, and an I/O write (row W2)
+       snooped it with SNP_INV before the eviction was ordered, against
+       the model's presence vector, so the same fault is suspected.
    * - 17
-     - rand_io_mix_s1001 fails in the second simulator on read data
-     - In the drain after the 20,000 cycles, RD_SHARED (row R1) returned
-       data that is no legal value for line 0xfb180 at cycle 21365 and for
-       line 0xfb1c0 at cycle 21436, and a WB_CLEAN of 0xfb1c0 carried the
-       same data. The bytes differ from the expected line in scattered
-       groups. Whether the DUT or the reference model is at fault was not
-       found, so this is an open case of possible data corruption.
-   * - 18
-     - The reference model updates a line's value only when a held-open
-       back-invalidation or maintenance transaction closes
-     - A back-invalidation or CLEAN_INV is kept open while a copy of its
-       snoop may still arrive. An I/O read of the line in that window
-       could be flagged falsely. Found by reasoning, not seen in a run.
+     - An I/O read is not checked against the owner's data while a core
+       holds the line dirty
+     - The reference accepts the bytes of an I/O read when they match any
+       value that the line held at home from the read's acceptance on. While
+       an owner holds the line dirty that value is stale, so a READ_ONCE
+       that returned it instead of the owner's data (rows O2 and O3) would
+       not be flagged. Found by reasoning, not run. maint_held_io_read and
+       binv_held_io_read check their own reads' data exactly.

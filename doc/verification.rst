@@ -77,6 +77,12 @@ The components of the top-level testbench are given in the following table.
 Bound checker modules carry the RTL's concurrent assertions on handshakes,
 FIFOs and invariants, and are compiled into every test.
 
+A run with ``+trace_line=`` and one or more byte addresses, separated by
+commas, prints every message of those lines at the requester ports, the I/O
+port and the memory masters, with the reference model's values and commits
+for them. The trace changes no stimulus, so a failing seed can be run again
+with it.
+
 Unit testbenches
 ----------------
 
@@ -556,6 +562,19 @@ The I/O port tests are given in the following table.
      - A wrapping write of four lines whose slots cross the end of the
        write slot ring, read back
      - passes
+   * - maint_held_io_read
+     - A sharer's EVICT of an O line is served and its COMP is held back by
+       RSP out ready. A CLEAN_INV of the line then takes the owner's data to
+       memory (row I2), and an I/O read of the line follows. The read must
+       end before the COMP arrives, with the sharer never snooped, and
+       return the owner's data.
+     - passes
+   * - binv_held_io_read
+     - The same for a back-invalidation (row B2). Every line of a full SF
+       set is O with a sharer whose EVICT has been answered and whose COMP
+       is held back, and a seventeenth line is read. The line whose owner
+       is invalidated is read over the I/O port, with the same checks.
+     - passes
 
 Reset
 -----
@@ -657,10 +676,15 @@ the other ten       1000, 1001       1000, 1001  1000                1000
 
 Seeds 1002 to 1019 in Verilator and 1001 to 1004 in the second simulator
 were not run, so the sweep of 20 and 5 seeds per scenario has not been met.
-The failures are listed as known issues 16 and 17. rand_io_mix with seed
-1001 was also run in the second simulator outside the sweep and failed
-there on a different check (known issue 17). rand_reset with seed 1001
-passed in the second simulator, also run outside the sweep.
+The failures are listed as known issue 16. rand_io_mix with seed 1001 was
+also run in the second simulator outside the sweep and failed there on read
+data. Run again on the RTL of commit fdfee81 with ``+trace_line``, it showed
+an I/O write burst (WRAP, 16 beats of 32 bytes over eight lines) whose bytes
+never reached two of its lines, although its B response was OKAY. The I/O
+port change of commit 2b3adc5 alone clears the failure on that RTL, and
+io_wrap_ring fails when that change is taken out of the RTL of commit
+10c7470, on which the seed passes in the second simulator. rand_reset with
+seed 1001 passed in the second simulator, also run outside the sweep.
 
 rand_maint and dt_maint were also run on seeds 1 to 20 at their listed
 cycle counts, on the RTL as shipped. In the second simulator all 40 runs
