@@ -252,6 +252,11 @@ class lhn_ref_home;
   function void set_home(lhn_ref_line rec, ref lhn_ref_value values[$]);
     rec.home.delete();
     foreach (values[i]) add_unique(rec.home, values[i]);
+    if (lhn_trace::on(rec.line)) begin
+      foreach (rec.home[i]) lhn_trace::note(rec.line, $sformatf("model value %0d of %0d: %0s", i + 1,
+                                                                rec.home.size(),
+                                                                rec.home[i].str()));
+    end
     note_home(rec);
   endfunction
 
@@ -308,6 +313,25 @@ class lhn_ref_home;
     return value;
   endfunction
 
+  // A back-invalidation or maintenance transaction writes its owner's data
+  // as soon as it arrives, but may stay open here until a snoop that another
+  // outcome expects is ruled out (try_close). The data is therefore a value
+  // of the line from its arrival for I/O reads and memory writes.
+  function void owner_data_home(lhn_ref_snoop sn);
+    lhn_ref_line  rec;
+    lhn_ref_value value;
+    if (!sn.rsp.data_to_home || sn.act == null || !(sn.act.kind inside {AK_BINV, AK_MAINT})) return;
+    rec   = get_line(sn.line);
+    value = value_of(sn.data, sn.poison);
+    rec.past.push_back(value.copy());
+    rec.past_cycle.push_back(lhn_clock::now);
+    add_unique(rec.written, value);
+    while (rec.written.size() > 64) void'(rec.written.pop_front());
+    if (lhn_trace::on(rec.line)) begin
+      lhn_trace::note(rec.line, $sformatf("model owner data at home: %0s", value.str()));
+    end
+  endfunction
+
   // Owner data replaces the home value; the I/O writes it holds carry over
   function void home_from_owner(lhn_ref_line rec, lhn_line_t data, bit [1:0] beat_poison);
     lhn_ref_value values[$];
@@ -342,6 +366,11 @@ class lhn_ref_home;
     id = int'(req.txn_id);
     lhn_log::info(2, $sformatf("REQ port %0d %0s txn %0d addr %012h resend %0d", port, req.opcode.name(),
                                req.txn_id, req.addr, req.resend));
+    if (lhn_trace::on(req.addr[PA_WIDTH-1:LINE_OFFSET_WIDTH])) begin
+      lhn_trace::note(req.addr[PA_WIDTH-1:LINE_OFFSET_WIDTH],
+                      $sformatf("REQ port %0d %0s txn %0d addr %012h resend %0d", port, req.opcode.name(),
+                                req.txn_id, req.addr, req.resend));
+    end
     t  = by_id[port][id];
     if (req.resend) begin
       if (t == null || !t.waiting_grant) begin
@@ -413,6 +442,10 @@ class lhn_ref_home;
       default: ;
     endcase
     t = by_id[port][id];
+    if (t != null && lhn_trace::on(t.line)) begin
+      lhn_trace::note(t.line, $sformatf("RSP out port %0d %0s txn %0d htid %02h state %0s", port, msg.opcode.name(),
+                                        msg.txn_id, msg.htid, msg.state.name()));
+    end
     if (t == null) begin
       fail($sformatf("port %0d: %0s for txn_id %0d, which has no outstanding request (lost or duplicated)",
                      port, msg.opcode.name(), id));
@@ -514,6 +547,12 @@ class lhn_ref_home;
                                dat.txn_id, dat.htid, dat.beat, dat.state.name()));
     t = by_id[port][int'(dat.txn_id)];
     if (int'(dat.tgt_port) != port) fail($sformatf("port %0d: DAT out beat names tgt_port %0d", port, dat.tgt_port));
+    if (t != null && lhn_trace::on(t.line)) begin
+      lhn_trace::note(t.line,
+                      $sformatf("DAT out port %0d %0s txn %0d htid %02h beat %0d %0s poison %0d err %0d be %08h %064h",
+                                port, dat.opcode.name(), dat.txn_id, dat.htid, dat.beat, dat.state.name(),
+                                dat.poison, dat.resp_err, dat.be, dat.data));
+    end
     if (t == null) begin
       fail($sformatf("port %0d: DAT out %0s for txn_id %0d, which has no outstanding request",
                      port, dat.opcode.name(), dat.txn_id));
@@ -605,6 +644,10 @@ class lhn_ref_home;
     int           htid;
     lhn_log::info(2, $sformatf("SNP port %0d %0s line %0s htid %02h", port, snp.opcode.name(),
                                lhn_addr_str(snp.line_addr), snp.htid));
+    if (lhn_trace::on(snp.line_addr)) begin
+      lhn_trace::note(snp.line_addr, $sformatf("SNP port %0d %0s htid %02h fwd port %0d txn %0d", port,
+                                               snp.opcode.name(), snp.htid, snp.fwd_port, snp.fwd_txn_id));
+    end
     rec  = get_line(snp.line_addr);
     htid = int'(snp.htid);
     if (snoop_out[port].exists(htid)) begin
@@ -704,12 +747,17 @@ class lhn_ref_home;
         return;
       end
       sn           = snoop_out[port][htid];
+      if (lhn_trace::on(sn.line)) begin
+        lhn_trace::note(sn.line, $sformatf("RSP in port %0d SNP_RESP htid %02h %0s to home %0d forwarded %0d",
+                                           port, htid, rsp.new_state.name(), rsp.data_to_home, rsp.forwarded));
+      end
       sn.resp_seen = 1'b1;
       sn.rsp       = rsp;
       screen_answer(port, sn);
       if (sn.done()) begin
         sn.done_cycle = lhn_clock::now;
         snoop_out[port].delete(htid);
+        owner_data_home(sn);
       end
       check_consistent(sn.act);
       try_close(sn.act);
@@ -724,6 +772,9 @@ class lhn_ref_home;
       return;
     end
     t     = wait_ack[port][htid];
+    if (lhn_trace::on(t.line)) begin
+      lhn_trace::note(t.line, $sformatf("RSP in port %0d COMP_ACK htid %02h", port, htid));
+    end
     t.ack = 1'b1;
     wait_ack[port].delete(htid);
     end_txn(t);
@@ -749,6 +800,10 @@ class lhn_ref_home;
           return;
         end
         t = wait_wdata[port][htid];
+        if (lhn_trace::on(t.line)) begin
+          lhn_trace::note(t.line, $sformatf("DAT in port %0d DAT_WRITE htid %02h beat %0d poison %0d be %08h %064h",
+                                            port, htid, beat, dat.poison, dat.be, dat.data));
+        end
         if (t.op == OP_ATOMIC) begin
           if (beat != 0) fail($sformatf("%0s: operand on beat 1", t.str()));
           t.operand    = dat.data[127:0];
@@ -781,6 +836,10 @@ class lhn_ref_home;
           return;
         end
         sn = snoop_out[port][htid];
+        if (lhn_trace::on(sn.line)) begin
+          lhn_trace::note(sn.line, $sformatf("DAT in port %0d %0s htid %02h beat %0d poison %0d %064h", port,
+                                             dat.opcode.name(), htid, beat, dat.poison, dat.data));
+        end
         if (dat.opcode == DAT_SNOOP) begin
           if (beat != sn.data_beats) fail($sformatf("port %0d: snoop data beat %0d out of order", port, beat));
           sn.data[beat*256+:256] = dat.data;
@@ -806,6 +865,7 @@ class lhn_ref_home;
         if (sn.done()) begin
           sn.done_cycle = lhn_clock::now;
           snoop_out[port].delete(htid);
+          owner_data_home(sn);
         end
         try_close(sn.act);
       end
@@ -954,6 +1014,10 @@ class lhn_ref_home;
       end
     end
     io_writes[burst].push_back(op);
+    if (lhn_trace::on(line)) begin
+      lhn_trace::note(line, $sformatf("I/O write burst %0d id %0d op %0d be %016h %0128h", burst, axi_id, op.serial,
+                                      be, data));
+    end
     lhn_log::info(2, $sformatf("I/O write burst %0d id %0d line %0s be %016h op %0d", burst, axi_id,
                                lhn_addr_str(line), be, op.serial));
     return op;
@@ -986,6 +1050,10 @@ class lhn_ref_home;
       lhn_ref_line rec;
       op  = io_writes[burst][i];
       rec = get_line(op.line);
+      if (lhn_trace::on(op.line)) begin
+        lhn_trace::note(op.line, $sformatf("I/O B burst %0d op %0d %0s", burst, op.serial,
+                                           slverr ? "SLVERR" : "OKAY"));
+      end
       if (mem_err_since(rec, op.start)) err_seen = 1'b1;
       if (rec.act != null) begin
         op.end_deferred = 1'b1;
@@ -1055,6 +1123,10 @@ class lhn_ref_home;
     bit           ok;
     int           first;
     rec   = get_line(op.line);
+    if (lhn_trace::on(op.line)) begin
+      lhn_trace::note(op.line, $sformatf("I/O read burst %0d bytes %016h %0128h%0s", op.burst, mask, data,
+                                         slverr ? " SLVERR" : ""));
+    end
     first = 0;
     foreach (rec.past_cycle[i]) if (rec.past_cycle[i] < op.start) first = i;
     for (int i = first; i < rec.past.size(); i++) legal.push_back(rec.past[i]);
@@ -1575,6 +1647,9 @@ class lhn_ref_home;
     lhn_ref_line rec;
     rec      = get_line(a.line);
     lhn_log::info(2, $sformatf("commit %0s row %0s", a.str(), (w != null) ? w.dec.row : "none"));
+    if (lhn_trace::on(a.line)) begin
+      lhn_trace::note(a.line, $sformatf("model commit %0s row %0s", a.str(), (w != null) ? w.dec.row : "none"));
+    end
     a.closed = 1'b1;
     if (rec.act == a) rec.act = null;
     if (w == null) return;
@@ -1993,7 +2068,7 @@ class lhn_ref_home;
     begin
       bit tracked[lhn_laddr_t];
       tracked = sf_lines[key];
-      foreach (tracked[line]) if (!all_leaving(lines[line])) count++;
+      foreach (tracked[line]) if (!all_leaving(lines[line]) && !way_freed(lines[line])) count++;
     end
     if (count > SF_WAYS) begin
       string text;
@@ -2004,6 +2079,15 @@ class lhn_ref_home;
       fail($sformatf("slice %0d SF set %0d tracks %0d lines, more than its %0d ways:%0s",
                      lhn_slice_of_line(rec.line), sf_set_of(rec.line), count, SF_WAYS, text));
     end
+  endfunction
+
+  // A back-invalidation or CLEAN_INV that is complete in one of its outcomes
+  // has freed its way, though the reference may keep it open (try_close)
+  function bit way_freed(lhn_ref_line rec);
+    lhn_ref_act a;
+    a = rec.act;
+    if (a == null || !(a.kind == AK_BINV || (a.kind == AK_MAINT && a.op == OP_CLEAN_INV))) return 1'b0;
+    return any_complete(a);
   endfunction
 
   function bit all_leaving(lhn_ref_line rec);

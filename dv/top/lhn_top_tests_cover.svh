@@ -425,3 +425,133 @@
       $display("ptl_write_early_io_read: %0d of 8 I/O reads ended before the write's COMP", early);
       check(early > 0, "no I/O read ended before the write's COMP");
     endtask
+
+    // -------------------------------------------------------------------------
+    // Internal transaction held open in the reference
+    // -------------------------------------------------------------------------
+
+    bit held_walk_done;
+
+    // A sharer's EVICT is served and its COMP held back by RSP out ready, then
+    // a CLEAN_INV takes the owner's dirty line to memory (row I2). Until the
+    // COMP arrives the reference cannot rule out an INV to the sharer, so it
+    // keeps the walk's transaction open while an I/O read of the line ends.
+    task maint_held_io_read();
+      lhn_laddr_t  line;
+      lhn_line_t   owner_data;
+      lhn_rn_op    evict;
+      lhn_io_burst b;
+      int unsigned ready_pct;
+      int unsigned low_max;
+      int          prior;
+      int          count;
+      bit          held;
+      line       = fresh_line();
+      setup(line, "O");
+      owner_data = env.rn[1].cache[line].data;
+      prior      = hits("I2");
+
+      // EVICT answered, its COMP waiting at the port
+      ready_pct         = cfg.rsp_ready_pct;
+      low_max           = cfg.ready_low_max;
+      cfg.rsp_ready_pct = 0;
+      cfg.ready_low_max = 4000;
+      evict = env.rn[2].issue(OP_EVICT, line);
+      for (count = 0; count < 500 && env.rn[2].vif.hn_rn_rsp_valid !== 1'b1; count++) env.wait_cycles(1);
+      check(env.rn[2].vif.hn_rn_rsp_valid === 1'b1, "the EVICT was not answered within 500 cycles");
+
+      // CLEAN_INV of the line, and an I/O read once the owner has answered
+      held_walk_done = 1'b0;
+      fork
+        begin
+          maint(MAINT_CLEAN_INV, line, line + 1);
+          held_walk_done = 1'b1;
+        end
+      join_none
+      for (count = 0; count < 2000 && env.rn[1].state_of(line) != CS_I; count++) env.wait_cycles(1);
+      b = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, 5);
+      env.io.submit(b);
+      env.wait_burst(b);
+      held = !evict.done && env.rn[2].state_of(line) == CS_S;
+
+      // Release the COMP and let the walk finish
+      cfg.rsp_ready_pct = ready_pct;
+      cfg.ready_low_max = low_max;
+      env.wait_op(evict);
+      while (!held_walk_done) env.wait_cycles(10);
+
+      $display("maint_held_io_read: I/O read ended %0s the EVICT's COMP, sharer %0s snooped",
+               held ? "before" : "after", held ? "not" : "possibly");
+      check(held, "the I/O read did not end while the EVICT's COMP was held and the sharer unsnooped");
+      check(b.rmask.exists(line) && b.rmask[line] == '1 && b.rdata[line] == owner_data,
+            "the I/O read did not return the owner's data that the CLEAN_INV took home");
+
+      // The next request on the line closes the walk's transaction in the reference
+      do_op(3, OP_RD_SHARED, line);
+      check(hits("I2") > prior, "row I2 was not reached");
+      release_line(line);
+    endtask
+
+    // The same window for a back-invalidation (row B2). Every line of a full
+    // SF set is O with a sharer whose EVICT waits for its COMP, so that any
+    // victim of the seventeenth line's lookup is held open in the reference.
+    task binv_held_io_read();
+      lhn_laddr_t  lines[SF_WAYS];
+      lhn_line_t   owner_data[SF_WAYS];
+      lhn_rn_op    evicts[SF_WAYS];
+      lhn_rn_op    read;
+      lhn_io_burst b;
+      int unsigned ready_pct;
+      int unsigned low_max;
+      int          prior;
+      int          victim;
+      int          count;
+      bit          held;
+      for (int i = 0; i < SF_WAYS; i++) begin
+        lines[i] = sf_set_line(2, 11'h1A7, i);
+        do_op(i % 8, OP_RD_UNIQUE, lines[i]);
+        store(i % 8, lines[i]);
+        do_op(8 + i % 8, OP_RD_SHARED, lines[i]);
+        owner_data[i] = env.rn[i % 8].cache[lines[i]].data;
+      end
+      prior = hits("B2");
+
+      // EVICTs answered, their COMPs waiting at the ports
+      ready_pct         = cfg.rsp_ready_pct;
+      low_max           = cfg.ready_low_max;
+      cfg.rsp_ready_pct = 0;
+      cfg.ready_low_max = 4000;
+      foreach (lines[i]) evicts[i] = env.rn[8 + i % 8].issue(OP_EVICT, lines[i]);
+      env.wait_cycles(300);
+
+      // The seventeenth line's read back-invalidates one of them
+      read   = env.rn[0].issue(OP_RD_SHARED, sf_set_line(2, 11'h1A7, SF_WAYS));
+      victim = -1;
+      for (count = 0; count < 2000 && victim < 0; count++) begin
+        foreach (lines[i]) if (victim < 0 && env.rn[i % 8].state_of(lines[i]) == CS_I) victim = i;
+        if (victim < 0) env.wait_cycles(1);
+      end
+      check(victim >= 0, "no owner of the full set was invalidated within 2,000 cycles");
+      if (victim < 0) victim = 0;
+      b = env.io.make(1'b0, lhn_addr_of(lines[victim]), AXI_BURST_INCR, 5, 1, 6);
+      env.io.submit(b);
+      env.wait_burst(b);
+      held = !evicts[victim].done && env.rn[8 + victim % 8].state_of(lines[victim]) == CS_S;
+
+      // Release the COMPs
+      cfg.rsp_ready_pct = ready_pct;
+      cfg.ready_low_max = low_max;
+      env.wait_op(read);
+      foreach (evicts[i]) env.wait_op(evicts[i]);
+
+      $display("binv_held_io_read: line %0d back-invalidated, I/O read ended %0s the EVICT's COMP", victim,
+               held ? "before" : "after");
+      check(held, "the I/O read did not end while the EVICT's COMP was held and the sharer unsnooped");
+      check(b.rmask.exists(lines[victim]) && b.rmask[lines[victim]] == '1 &&
+            b.rdata[lines[victim]] == owner_data[victim],
+            "the I/O read did not return the owner's data that the back-invalidation took home");
+      do_op(3, OP_RD_SHARED, lines[victim]);
+      check(hits("B2") > prior, "row B2 was not reached");
+      foreach (env.rn[p]) env.rn[p].evict_all();
+      env.quiesce();
+    endtask
