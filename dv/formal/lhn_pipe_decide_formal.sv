@@ -20,7 +20,8 @@ module lhn_pipe_decide_formal
     input logic                [     PLRU_WIDTH-1:0] plru_p3,
     input logic                [   SF_WAY_WIDTH-1:0] victim_way_p3,
     input logic                [LINE_ADDR_WIDTH-1:0] victim_line_p3,
-    input logic                                      victim_p3
+    input logic                                      victim_p3,
+    input lhn_sf_state_e                             lookup_state_p3
 );
 
   lhn_pipe_action_t    action_p3;
@@ -30,19 +31,20 @@ module lhn_pipe_decide_formal
   logic [SF_WAYS-1:0]  sf_hit_vector;
 
   lhn_pipe_decide u_decide (
-      .pass_p3       (pass_p3),
-      .sf_entry_p3   (sf_entry_p3),
-      .sf_view_p3    (sf_view_p3),
-      .tag_entry_p3  (tag_entry_p3),
-      .tag_view_p3   (tag_view_p3),
-      .tag_dirty_p3  (tag_dirty_p3),
-      .lock_p3       (lock_p3),
-      .plru_p3       (plru_p3),
-      .victim_way_p3 (victim_way_p3),
-      .victim_line_p3(victim_line_p3),
-      .victim_p3     (victim_p3),
-      .action_p3     (action_p3),
-      .result_p3     (result_p3)
+      .pass_p3        (pass_p3),
+      .sf_entry_p3    (sf_entry_p3),
+      .sf_view_p3     (sf_view_p3),
+      .tag_entry_p3   (tag_entry_p3),
+      .tag_view_p3    (tag_view_p3),
+      .tag_dirty_p3   (tag_dirty_p3),
+      .lock_p3        (lock_p3),
+      .plru_p3        (plru_p3),
+      .victim_way_p3  (victim_way_p3),
+      .victim_line_p3 (victim_line_p3),
+      .victim_p3      (victim_p3),
+      .lookup_state_p3(lookup_state_p3),
+      .action_p3      (action_p3),
+      .result_p3      (result_p3)
   );
 
   lhn_pipe_decide_chk u_lhn_pipe_decide_chk (

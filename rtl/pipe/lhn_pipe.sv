@@ -124,6 +124,7 @@ module lhn_pipe
   lhn_pipe_ecc_event_t                                           tag_corr_p3;
   lhn_pipe_ecc_event_t                                           tag_uncorr_p3;
   logic                                                          victim_p3;
+  lhn_sf_state_e                                                 lookup_state_p3;
 
   // P4
   // The allocation flags are read by the bound checker only
@@ -153,6 +154,10 @@ module lhn_pipe
   logic                [  SF_CODE_WIDTH-1:0]                     sf_code_empty;
   logic                [ TAG_CODE_WIDTH-1:0]                     tag_code_new;
   logic                [ TAG_CODE_WIDTH-1:0]                     tag_code_empty;
+
+  // SF state found by each entry's lookup
+  lhn_sf_state_e       [    NUM_ENTRIES-1:0]                     lookup_state_q;
+  logic                                                          lookup_state_write;
 
   // Error injection
   logic                                                          inject_used_q;
@@ -308,6 +313,7 @@ module lhn_pipe
       lock_p3         <= lock_p2;
       plru_p3         <= plru_p2;
       victim_start_p3 <= lfsr_q[SF_WAY_WIDTH-1:0];
+      lookup_state_p3 <= lookup_state_q[pass_p2.entry];
     end
   end
 
@@ -342,19 +348,20 @@ module lhn_pipe
   assign victim_line_p3 = {victim_tag_p3, sf_set_of(pass_p3.line_addr)};
 
   lhn_pipe_decide u_decide (
-      .pass_p3       (pass_p3),
-      .sf_entry_p3   (sf_entry_p3),
-      .sf_view_p3    (sf_view_p3),
-      .tag_entry_p3  (tag_entry_p3),
-      .tag_view_p3   (tag_view_p3),
-      .tag_dirty_p3  (tag_dirty_p3),
-      .lock_p3       (lock_p3),
-      .plru_p3       (plru_p3),
-      .victim_way_p3 (victim_way_p3),
-      .victim_line_p3(victim_line_p3),
-      .victim_p3     (victim_p3),
-      .action_p3     (action_p3),
-      .result_p3     (result_p3)
+      .pass_p3        (pass_p3),
+      .sf_entry_p3    (sf_entry_p3),
+      .sf_view_p3     (sf_view_p3),
+      .tag_entry_p3   (tag_entry_p3),
+      .tag_view_p3    (tag_view_p3),
+      .tag_dirty_p3   (tag_dirty_p3),
+      .lock_p3        (lock_p3),
+      .plru_p3        (plru_p3),
+      .victim_way_p3  (victim_way_p3),
+      .victim_line_p3 (victim_line_p3),
+      .victim_p3      (victim_p3),
+      .lookup_state_p3(lookup_state_p3),
+      .action_p3      (action_p3),
+      .result_p3      (result_p3)
   );
 
   // Every way in error counts, and each class names its lowest way
@@ -470,12 +477,29 @@ module lhn_pipe
   assign pipe_mem_wbb_alloc_line  = action_p4.wbb_line;
 
   // ---------------------------------------------------------------------------
+  // P4: lookup state of the entry
+  // ---------------------------------------------------------------------------
+
+  // The completion pass takes its row from the SF state that its lookup found.
+  // A way that turns uncorrectable in between reads as I, and its row would
+  // otherwise repeat the SLC fill or the base read that the lookup has made.
+  assign lookup_state_write       = issue_p4 && (pass_p4.kind == PASS_LOOKUP);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_state_q <= {NUM_ENTRIES{SF_I}};
+    end else if (lookup_state_write) begin
+      lookup_state_q[pass_p4.entry] <= result_p4.sf_state;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // P4: array write data and error injection
   // ---------------------------------------------------------------------------
 
-  assign sf_decision_write        = issue_p4 && action_p4.sf_write;
-  assign tag_decision_write       = issue_p4 && action_p4.tag_write;
-  assign plru_write_p4            = issue_p4 && action_p4.plru_write;
+  assign sf_decision_write  = issue_p4 && action_p4.sf_write;
+  assign tag_decision_write = issue_p4 && action_p4.tag_write;
+  assign plru_write_p4      = issue_p4 && action_p4.plru_write;
 
   // Uncorrectable ways are invalidated even when the pass replays
   always_comb begin

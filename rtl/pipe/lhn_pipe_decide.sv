@@ -22,6 +22,7 @@ module lhn_pipe_decide
     input  logic               [   SF_WAY_WIDTH-1:0] victim_way_p3,
     input  logic               [LINE_ADDR_WIDTH-1:0] victim_line_p3,
     input  logic                                     victim_p3,
+    input  lhn_sf_state_e                            lookup_state_p3,
     output lhn_pipe_action_t                         action_p3,
     output lhn_pass_result_t                         result_p3
 );
@@ -71,6 +72,7 @@ module lhn_pipe_decide
       .kind            (pass_p3.kind),
       .opcode          (pass_p3.opcode),
       .sf_state        (sf_state),
+      .lookup_sf_state (lookup_state_p3),
       .requester_holder(requester_holder),
       .requester_owner (requester_owner),
       .owner_sole_other(owner_sole_other),

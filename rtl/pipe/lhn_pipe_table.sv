@@ -10,6 +10,7 @@ module lhn_pipe_table
     input  lhn_pass_kind_e  kind,
     input  lhn_opcode_e     opcode,
     input  lhn_sf_state_e   sf_state,
+    input  lhn_sf_state_e   lookup_sf_state,
     input  logic            requester_holder,
     input  logic            requester_owner,
     input  logic            owner_sole_other,
@@ -418,10 +419,11 @@ module lhn_pipe_table
         end
       end
 
-      // Partial writes. An SF way lost to an uncorrectable error takes the W4 work.
+      // Partial writes and atomics follow the state that their lookup found,
+      // because an SF way lost to an uncorrectable error since then reads as I
       OP_WR_UNIQUE_PTL: begin
         complete_row.sf = SF_INVALIDATE;
-        case (sf_state)
+        case (lookup_sf_state)
           SF_S, SF_O: begin
             // W2, W3
           end
@@ -439,7 +441,7 @@ module lhn_pipe_table
       OP_ATOMIC: begin
         complete_row.sf  = SF_INVALIDATE;
         complete_row.slc = SLC_FILL_DIRTY;
-        case (sf_state)
+        case (lookup_sf_state)
           SF_S: begin
             // A2
           end

@@ -1860,6 +1860,101 @@ module tb_pipe;
     run_one(0, OP_READ_ONCE, IO_PORT_ID);
   endtask
 
+  // SF way lost between the lookup and the completion pass. Rows W2, W3 and A2
+  // must still do the work that their lookup planned, and rows W4 and A3 are
+  // run the same way for contrast.
+  typedef struct {
+    lhn_opcode_e opcode;
+    int          port;
+    bit          owned;
+    row_e        row;
+  } lost_case_t;
+
+  task automatic test_sf_lost();
+    lost_case_t cases[5];
+    cases[0] = '{OP_WR_UNIQUE_PTL, IO_PORT_ID, 1'b0, ROW_W2};
+    cases[1] = '{OP_WR_UNIQUE_PTL, IO_PORT_ID, 1'b1, ROW_W3};
+    cases[2] = '{OP_ATOMIC, 3, 1'b0, ROW_A2};
+    cases[3] = '{OP_WR_UNIQUE_PTL, IO_PORT_ID, 1'b1, ROW_W4};
+    cases[4] = '{OP_ATOMIC, 3, 1'b1, ROW_A3};
+    create_enable = 0;
+    set_knobs(100, 100, 100);
+    mem_err_percent = 0;
+    no_data_percent = 0;
+    expect_no_ecc   = 0;
+    foreach (cases[index]) add_line(400 + 7 * index, 20 + index);
+
+    foreach (cases[index]) begin
+      lost_case_t c;
+      int         entry;
+      int         way;
+      int         events;
+      int         row_before;
+      c = cases[index];
+
+      // Holders: S(1, 2), O(1, 2) or U(1). Row W2 finds the line in the SLC.
+      if (index == 0) run_one(index, OP_WR_UNIQUE_FULL, IO_PORT_ID);
+      if (c.owned) begin
+        run_one(index, OP_RD_UNIQUE, 1);
+        cache[1][index] = CS_M;
+        if (c.row != ROW_W4) run_one(index, OP_RD_SHARED, 2);
+      end else begin
+        run_one(index, OP_RD_SHARED, 1);
+        run_one(index, OP_RD_SHARED, 2);
+      end
+
+      // The lookup runs, then the stored code word of the line's way loses two bits
+      row_before = row_count[c.row];
+      entry = free_entry(0, FirstBinvEntry - 1);
+      way = sf_way_of[index];
+      start_txn(entry, index, c.opcode, c.port, 0);
+      do sync(); while (!((txn[entry].stage == ST_WORK) && (txn[entry].kind == PASS_COMPLETE)));
+      txn[entry].ready_at = cycle + 4;
+      sync();
+      if (row_count[c.row] != row_before + 1)
+        fail($sformatf("lookup did not take row %s", c.row.name()));
+      sf_events.delete();
+      corrupt_sf(line_addr[index], way, SF_CODE_WIDTH'(2'b11));
+      drain();
+      repeat (2) sync();
+
+      // The completion pass reports the lost way once
+      events = check_events(sf_events, index, c.opcode, c.port, ERR_SF_UNCORR, way,
+                            code_column(0) ^ code_column(1), 1'b1);
+      if (events != 1)
+        fail($sformatf("row %s: lost SF way reported %0d times", c.row.name(), events));
+      if (ref_sf[index].state != SF_I) fail($sformatf("row %s: SF not left in I", c.row.name()));
+      $display("row %s: lost SF way %0d reported, completion checked", c.row.name(), way);
+    end
+    report_rows(0);
+  endtask
+
+  // Stored SF code word flipped in place, as a fault after its last write would
+  logic [LINE_ADDR_WIDTH-1:0] corrupt_line;
+  int                         corrupt_way;
+  logic [  SF_CODE_WIDTH-1:0] corrupt_mask;
+  event                       corrupt_now;
+
+  task automatic corrupt_sf(logic [LINE_ADDR_WIDTH-1:0] line, int way,
+                            logic [SF_CODE_WIDTH-1:0] mask);
+    corrupt_line = line;
+    corrupt_way  = way;
+    corrupt_mask = mask;
+    ->corrupt_now;
+    #1;
+  endtask
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_corrupt_bank
+    for (genvar way = 0; way < SF_WAYS; way++) begin : g_corrupt_way
+      always @(corrupt_now) begin
+        if ((bank_of(corrupt_line) == BANK_WIDTH'(bank)) && (corrupt_way == way)) begin
+          u_dut.u_arrays.g_bank[bank].g_sf_way[way].u_sf_ram.g_flop.memory_q[
+              corrupt_line[SF_SET_WIDTH-1:BANK_WIDTH]] ^= corrupt_mask;
+        end
+      end
+    end
+  end
+
   // This testbench issues no walk pass
   always @(posedge clk) begin
     if (rst_n && pipe_maint_walk_valid) begin
@@ -2066,6 +2161,7 @@ module tb_pipe;
         "slc_victim": test_slc_victim();
         "sf_victim": test_sf_victim();
         "ecc": test_ecc();
+        "sf_lost": test_sf_lost();
         "latency": test_latency();
         default: fail({"unknown test ", test});
       endcase
