@@ -29,6 +29,7 @@ module lhn_pipe_chk
     input lhn_lock_mask_t                    lock_p3,
     input lhn_pipe_action_t                  action_p3,
     input lhn_pipe_action_t                  action_p4,
+    input lhn_pass_result_t                  result_p4,
     input logic                              issue_p4,
     input logic               [ SF_WAYS-1:0] sf_write_p4,
     input logic               [ SF_WAYS-1:0] sf_invalidate_p4,
@@ -290,6 +291,63 @@ module lhn_pipe_chk
   assert property (!tag_duplicate)
   else $error("lhn_pipe wrote SLC line %h into a second way of its set", pass_p4.line_addr);
 
+  // ---------------------------------------------------------------------------
+  // One base read and one SLC fill per transaction
+  // ---------------------------------------------------------------------------
+
+  // A completion pass repeats neither the base read nor the SLC fill of its
+  // lookup. Reads into the write-back buffer are victims and write-backs.
+  logic                   base_read_p4;
+  logic                   fill_p4;
+  logic                   lookup_issue_p4;
+  logic                   complete_issue_p4;
+  logic [NUM_ENTRIES-1:0] lookup_base_read_q;
+  logic [NUM_ENTRIES-1:0] lookup_fill_q;
+
+  assign base_read_p4 = pipe_mem_rd_valid || (pipe_da_req_valid && (pipe_da_req.dest != DEST_WBB));
+  assign fill_p4 = issue_p4 && result_p4.slc_fill;
+  assign lookup_issue_p4 = issue_p4 && (pass_p4.kind == PASS_LOOKUP);
+  assign complete_issue_p4 = issue_p4 && (pass_p4.kind == PASS_COMPLETE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_base_read_q <= '0;
+      lookup_fill_q      <= '0;
+    end else if (lookup_issue_p4) begin
+      lookup_base_read_q[pass_p4.entry] <= base_read_p4;
+      lookup_fill_q[pass_p4.entry]      <= fill_p4;
+    end
+  end
+
+  a_one_base_read :
+  assert property (complete_issue_p4 && lookup_base_read_q[pass_p4.entry] |-> !base_read_p4)
+  else
+    $error(
+        "lhn_pipe completion of entry %0d read line %h again from %0s",
+        $sampled(
+            pass_p4.entry
+        ),
+        $sampled(
+            pass_p4.line_addr
+        ),
+        $sampled(
+            pipe_mem_rd_valid
+        ) ? "memory" : "the SLC"
+    );
+
+  a_one_fill :
+  assert property (complete_issue_p4 && lookup_fill_q[pass_p4.entry] |-> !fill_p4)
+  else
+    $error(
+        "lhn_pipe completion of entry %0d filled line %h again",
+        $sampled(
+            pass_p4.entry
+        ),
+        $sampled(
+            pass_p4.line_addr
+        )
+    );
+
 endmodule
 
 bind lhn_pipe lhn_pipe_chk u_lhn_pipe_chk (
@@ -313,6 +371,7 @@ bind lhn_pipe lhn_pipe_chk u_lhn_pipe_chk (
     .lock_p3                 (lock_p3),
     .action_p3               (action_p3),
     .action_p4               (action_p4),
+    .result_p4               (result_p4),
     .issue_p4                (issue_p4),
     .sf_write_p4             (sf_write_p4),
     .sf_invalidate_p4        (sf_invalidate_p4),
