@@ -43,6 +43,13 @@ package lhn_top_test_pkg;
     bit             ecc_double;
   } lhn_capture_t;
 
+  // Bench fault of a stored SF entry, made by the testbench top after the
+  // armed line's next lookup that waits for a completion pass
+  bit         sf_fault_armed;
+  bit         sf_fault_made;
+  lhn_laddr_t sf_fault_line;
+  int         sf_fault_way;
+
   class lhn_top_tests;
 
     lhn_env          env;
@@ -401,6 +408,7 @@ package lhn_top_test_pkg;
         "perr_bad_snp_state":     perr_bad_snp_state();
         "perr_owner_no_data":     perr_owner_no_data();
         "err_two_sf_ways":        err_two_sf_ways();
+        "err_sf_lost_completion": err_sf_lost_completion();
         "reg_capture_hold":       reg_capture_hold();
         "reg_reset_access":       reg_reset_access();
         "reg_maint":              reg_maint();

@@ -270,6 +270,69 @@
     endtask
 
     // -------------------------------------------------------------------------
+    // SF way lost before the completion pass
+    // -------------------------------------------------------------------------
+
+    // The bench corrupts the line's SF way after the lookup of a partial write
+    // or atomic, so the completion pass finds it uncorrectable. The completion
+    // must still do the work of the lookup's row, with the base read from
+    // memory as often as the row reads it and the line holding its new value.
+    task err_sf_lost_completion();
+      string        rows[5] = '{"W2", "W3", "A2", "W4", "A3"};
+      string        states[5] = '{"S", "O", "S", "UE", "O"};
+      int           base_reads[5] = '{1, 0, 1, 1, 0};
+      lhn_laddr_t   line;
+      lhn_rn_op     o;
+      lhn_opcode_e  op;
+      lhn_capture_t exp;
+      bit [31:0]    regs[4];
+      bit [31:0]    count;
+      longint       reads;
+      int           slice;
+      int           prior;
+      int           cls;
+      cls = int'(ERR_SF_UNCORR);
+      expect_no_error(cls);
+
+      foreach (rows[k]) begin
+        line  = fresh_line();
+        slice = slice_of_l(line);
+        setup(line, states[k]);
+        prior = hits(rows[k]);
+        reads = env.mem[slice].reads_done;
+        sf_fault_line  = line;
+        sf_fault_made  = 1'b0;
+        sf_fault_armed = 1'b1;
+        if (rows[k][0] == "W") begin
+          op = OP_WR_UNIQUE_PTL;
+          o  = env.rn[4].issue_write(line, 1'b0, rng.line(), 64'h0000_0000_00FF_FF0F);
+        end else begin
+          op = OP_ATOMIC;
+          o  = env.rn[4].issue_atomic(line, 8, ATOMIC_ADD, ATOMIC_SIZE_64,
+                                      atomic_operand(line, 8, ATOMIC_ADD, ATOMIC_SIZE_64, 1'b0));
+        end
+        env.wait_op(o);
+        expect_row(rows[k], prior);
+        check(sf_fault_made, $sformatf("row %0s: the SF fault was not made", rows[k]));
+        check(env.mem[slice].reads_done - reads == longint'(base_reads[k]),
+              $sformatf("row %0s: %0d memory reads of the line, expected %0d", rows[k],
+                        env.mem[slice].reads_done - reads, base_reads[k]));
+
+        // One event, from the completion pass
+        await_log();
+        exp = ecc_capture_of(longint'(lhn_addr_of(line)), slice, int'(line[10:0]), sf_fault_way, 4, int'(op),
+                             ECC_SF, 1'b1);
+        expect_error(cls, exp, 1, '0, regs, count);
+        check(count == 1, $sformatf("row %0s: ERR_COUNT[SF_UNCORR] is %0d", rows[k], count));
+        clear_error(cls);
+        do_op(7, OP_RD_SHARED, line);
+        release_line(line);
+      end
+      env.readback();
+      reset_after_fatal(cls);
+    endtask
+
+    // -------------------------------------------------------------------------
     // Registers
     // -------------------------------------------------------------------------
 

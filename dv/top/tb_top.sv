@@ -200,6 +200,57 @@ module tb_top;
     !ctl.rst_n |-> !io_if.aw_ready && !io_if.w_ready && !io_if.ar_ready && !io_if.b_valid &&
                    !io_if.r_valid);
 
+`ifndef LHN_GATE_LEVEL
+  // ---------------------------------------------------------------------------
+  // SF fault after a lookup
+  // ---------------------------------------------------------------------------
+
+  // The armed line's SF code word loses data bits 0 and 1 one cycle after the
+  // line's lookup. The registers' injection cannot do this, because only a
+  // write of the way carries it and no pass writes the way in that window.
+  int                                 fault_slice;
+  int                                 fault_way;
+  logic [LINE_ADDR_WIDTH-1:0]         fault_line;
+  event                               fault_now;
+
+  // The fault's records and the test's flags are set in place
+  /* verilator lint_off BLKSEQ */
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_sf_fault
+    always @(negedge clk) begin
+      if (lhn_top_test_pkg::sf_fault_armed &&
+          u_dut.g_slice[slice].u_slice.u_pipe.pipe_trk_result_valid &&
+          (u_dut.g_slice[slice].u_slice.u_pipe.pipe_trk_result.kind == PASS_LOOKUP) &&
+          !u_dut.g_slice[slice].u_slice.u_pipe.pipe_trk_result.replay &&
+          u_dut.g_slice[slice].u_slice.u_pipe.pipe_trk_result.need_complete &&
+          u_dut.g_slice[slice].u_slice.u_pipe.pipe_trk_result.sf_way_valid &&
+          (u_dut.g_slice[slice].u_slice.u_pipe.pass_p4.line_addr ==
+           lhn_top_test_pkg::sf_fault_line)) begin
+        lhn_top_test_pkg::sf_fault_armed = 1'b0;
+        fault_slice = slice;
+        fault_way   = int'(u_dut.g_slice[slice].u_slice.u_pipe.pipe_trk_result.sf_way);
+        fault_line  = lhn_top_test_pkg::sf_fault_line;
+        @(negedge clk);
+        ->fault_now;
+        lhn_top_test_pkg::sf_fault_way  = fault_way;
+        lhn_top_test_pkg::sf_fault_made = 1'b1;
+      end
+    end
+    /* verilator lint_on BLKSEQ */
+
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      for (genvar way = 0; way < SF_WAYS; way++) begin : g_way
+        always @(fault_now) begin
+          if ((fault_slice == slice) && (fault_way == way) &&
+              (bank_of(fault_line) == BANK_WIDTH'(bank))) begin
+            u_dut.g_slice[slice].u_slice.u_pipe.u_arrays.g_bank[bank].g_sf_way[way].u_sf_ram.g_flop.
+                memory_q[fault_line[SF_SET_WIDTH-1:BANK_WIDTH]] ^= SF_CODE_WIDTH'(2'b11);
+          end
+        end
+      end
+    end
+  end
+`endif
+
 `ifdef LHN_GATE_LEVEL
   // ---------------------------------------------------------------------------
   // Known control outputs of the netlist
