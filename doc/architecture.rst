@@ -500,7 +500,11 @@ corrupts the next code word that an armed slice writes to the chosen array.
 
 An uncorrectable SF or SLC tag error invalidates the way and is fatal,
 because the lines the way tracked are no longer coherent or their dirty data
-is lost.
+is lost. The pipeline keeps the SF state that each entry's lookup found, and
+the completion pass of a partial write or atomic takes its row from that
+state rather than from the set it reads again. A way lost between the two
+passes then reads as I without turning rows W2, W3 and A2 into the work of
+rows W4 and A3, which would fill the SLC and read the base a second time.
 
 Maintenance runs on all four slices at once, each with its own walker
 (``lhn_maint_walk``) and the two maintenance entries of its tracker, so it

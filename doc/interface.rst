@@ -1387,7 +1387,12 @@ given in the following table. Section 10 lists the logging.
        does not match.
    * - SF entry uncorrectable
      - The way is invalidated and the request proceeds as in state I. The
-       lines the way tracked are no longer coherent (fatal).
+       lines the way tracked are no longer coherent (fatal). A completion
+       pass that finds its line's way uncorrectable still does the work of
+       the row that its lookup took, because the lookup's snoops have been
+       sent. Rows W2, W3 and A2 therefore fill the SLC and read the base
+       no more than once. A forwarded read or a failed forward (rows R3, R4,
+       R7 and R9) then writes no SF entry, so the new holder is not tracked.
    * - SLC tag uncorrectable
      - The way is invalidated and the request proceeds as an SLC miss. Dirty
        data in the way is lost (fatal).

@@ -145,12 +145,15 @@ each.
        keeps the way from being taken until the row retires. Found by
        running it on that table.
    * - 10
-     - An SF way found uncorrectable between the lookup and the completion
-       pass of rows W2, W3 and A2 can give a second SLC fill
-     - The completion pass of these rows picks its work from the SF state
-       it reads, so an entry that became uncorrectable in between makes it
-       do the work of rows W4 and A3, with a second SLC way and possibly a
-       second base read. Found by reasoning, not run.
+     - An SF way found uncorrectable by the completion pass of a forwarded
+       read leaves the new holder untracked
+     - Rows R3, R4, R7 and R9 and a failed forward write the holders' SF
+       state in their completion pass, and only into a way that still hits.
+       A way lost after the lookup is invalidated, so the requester and the
+       old owner hold the line with no SF entry, as for any lost entry of
+       the fatal class. Found by reasoning, not run. The completion passes
+       of partial writes and atomics take their row from the state their
+       lookup found, which pipe_sf_lost and err_sf_lost_completion check.
    * - 11
      - lat_forward meets its 8-cycle limit with no margin
      - The registered fabric outputs added one cycle. It measured 8 cycles

@@ -491,6 +491,13 @@ status bit is cleared. The tests are given in the following table.
        the set must count twice as many events as with way 0 alone, and
        capture way 0.
      - passes
+   * - err_sf_lost_completion
+     - The testbench flips two bits of the line's stored SF entry after the
+       lookup of rows W2, W3, A2, W4 and A3, which no injection through
+       INJ_CTRL can time. The completion pass must capture the error once,
+       read the base from memory only as often as the row does, and leave
+       the line with its written value.
+     - passes
    * - err_data_corr, err_data_uncorr
      - Injection into the data of a dirty writeback, then reads. The
        uncorrectable word is returned poisoned on every read.
