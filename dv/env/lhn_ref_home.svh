@@ -425,6 +425,7 @@ class lhn_ref_home;
         if (t.answered || t.waiting_grant || t.act != null) begin
           fail($sformatf("RETRY for %0s, which was already answered or is active", t.str()));
         end
+        if (t.committed) unserve(t);
         if (t.resent) fail($sformatf("RETRY for the resend of %0s; a resend is never retried", t.str()));
         if (int'(msg.slice) != lhn_slice_of_line(t.line) || msg.retry_class != expect_class) begin
           fail($sformatf("RETRY for %0s names slice %0d class %0s, expected slice %0d class %0s",
@@ -1399,6 +1400,11 @@ class lhn_ref_home;
     bit          no_data_fwd;
     d           = w.dec;
     no_data_fwd = 1'b0;
+
+    // A retried eviction is served only after its resend
+    foreach (w.applied[k]) begin
+      if (w.applied[k].waiting_grant || (w.applied[k].resent && w.applied[k].stamp > a.start)) return 1'b0;
+    end
     foreach (a.snoops[p]) begin
       lhn_ref_snoop sn;
       sn = a.snoops[p];
@@ -1571,8 +1577,49 @@ class lhn_ref_home;
     end
   endfunction
 
+  // A RETRY shows that an eviction taken as served by an earlier transaction
+  // was not, because a retried request takes its place only when its resend
+  // is allocated. The holder is put back as it was, and an open transaction
+  // on the line has its outcomes built again from that view.
+  function void unserve(lhn_ref_txn t);
+    lhn_ref_line  rec;
+    lhn_line_view v;
+    rec = get_line(t.line);
+    if (!t.served_unseen) begin
+      fail($sformatf("RETRY for %0s, which was already served", t.str()));
+      return;
+    end
+    lhn_log::info(2, $sformatf("%0s retried after it was taken as served (row %0s); holder put back",
+                               t.str(), t.dec.row));
+    if (row_hits.exists(t.dec.row)) row_hits[t.dec.row]--;
+    t.committed     = 1'b0;
+    t.served_unseen = 1'b0;
+    t.dec           = null;
+    rec.pending.push_back(t);
+    if (t.hv_saved) begin
+      v = rec.view;
+      if (v.pres[t.port] || v.sf == SF_U || (v.sf != SF_I && t.hv_before != HV_S)) begin
+        fail($sformatf("%0s: retried after it was taken as served, and its holder cannot be put back into SF %0s",
+                       t.str(), v.str()));
+      end else if (v.sf == SF_I && t.sf_before == SF_U) begin
+        v.make_unique(t.port, t.hv_before);
+      end else begin
+        if (v.sf == SF_I) v.sf = SF_S;
+        v.pres[t.port] = 1'b1;
+        v.hv[t.port]   = HV_S;
+      end
+    end
+    t.hv_saved = 1'b0;
+    note_sf(rec);
+    if (rec.act != null && rec.act.worlds_built && !rec.act.closed) begin
+      build_worlds(rec.act);
+      check_consistent(rec.act);
+    end
+  endfunction
+
   function void commit(lhn_ref_act a, lhn_ref_world w);
-    lhn_ref_line rec;
+    lhn_ref_line  rec;
+    lhn_line_view prior;
     rec      = get_line(a.line);
     lhn_log::info(2, $sformatf("commit %0s row %0s", a.str(), (w != null) ? w.dec.row : "none"));
     a.closed = 1'b1;
@@ -1580,11 +1627,17 @@ class lhn_ref_home;
     if (w == null) return;
 
     // Evictions served first, and those of older stamps served after
+    prior = rec.view.copy();
     foreach (w.applied[i]) begin
       lhn_ref_txn e;
-      e           = w.applied[i];
-      e.committed = 1'b1;
-      e.dec       = w.applied_dec[i];
+      e               = w.applied[i];
+      e.committed     = 1'b1;
+      e.dec           = w.applied_dec[i];
+      e.served_unseen = !e.answered;
+      e.hv_saved      = !e.dec.stale;
+      e.hv_before     = prior.hv[e.port];
+      e.sf_before     = prior.sf;
+      if (!e.dec.stale) prior.remove(e.port);
       row_hits[e.dec.row]++;
       remove_pending(rec, e);
       if (strict_order && a.txn != null && !a.txn.was_retried && !e.was_retried && a.txn.older_than(e)) begin

@@ -132,6 +132,13 @@ class lhn_ref_txn;
   bit          parked;
   lhn_ref_txn  overtaken_by[$];
 
+  // An eviction taken as served by another transaction before any answer of
+  // its own, and the holder's view just before it
+  bit          served_unseen;
+  bit          hv_saved;
+  lhn_hview_e  hv_before;
+  lhn_sf_state_e sf_before;
+
   // Expectations fixed at commit for answers that come later
   bit          expect_write_err;
   bit          expect_old;

@@ -440,6 +440,27 @@ module tb_env_selftest;
     home.on_rspo(port, r);
   endfunction
 
+  function automatic void retry_out(int port, int txn, lhn_laddr_t line, lhn_retry_class_e cls);
+    lhn_rspo_t r;
+    r             = '0;
+    r.opcode      = RSPO_RETRY;
+    r.txn_id      = 6'(txn);
+    r.slice       = 2'(lhn_slice_of_line(line));
+    r.retry_class = cls;
+    lhn_clock::now++;
+    home.on_rspo(port, r);
+  endfunction
+
+  function automatic void grant_out(int port, lhn_laddr_t line, lhn_retry_class_e cls);
+    lhn_rspo_t r;
+    r             = '0;
+    r.opcode      = RSPO_CRD_GRANT;
+    r.slice       = 2'(lhn_slice_of_line(line));
+    r.retry_class = cls;
+    lhn_clock::now++;
+    home.on_rspo(port, r);
+  endfunction
+
   function automatic void snoop(int port, lhn_snp_opcode_e op, lhn_laddr_t line, int htid, int fwd_port = 0,
                                 int fwd_txn = 0);
     lhn_snp_t s;
@@ -556,6 +577,39 @@ module tb_env_selftest;
     rsp_in(3, RSPI_COMP_ACK, 'h43);
     rsp_out(1, RSPO_COMP, 5, 'h44);
     expect_errors("EVICT served ahead of an older RD_UNIQUE", 1);
+
+    // An EVICT taken as served by a later read and then retried still holds
+    // the line, so the next write snoops it
+    home = new();
+    lhn_log::start_capture();
+    req(1, OP_RD_SHARED, x, 1);
+    home.on_mem_read(1, 1, x, 1'b0);
+    beats_out(1, DAT_READ, 1, 'h41, CS_E, dx);
+    rsp_in(1, RSPI_COMP_ACK, 'h41);
+    req(2, OP_RD_SHARED, x, 2);
+    snoop(1, SNP_FWD_SHARED, x, 'h42, 2, 2);
+    rsp_in(1, RSPI_SNP_RESP, 'h42, CS_S, 1'b0, 1'b1);
+    beats_in(1, DAT_FWD, 'h42, dx, 2, 2, CS_S);
+    beats_out(2, DAT_FWD, 2, 'h42, CS_S, dx);
+    rsp_in(2, RSPI_COMP_ACK, 'h42);
+    req(1, OP_EVICT, x, 5);
+    req(3, OP_RD_SHARED, x, 6);
+    home.on_mem_read(1, 6, x, 1'b0);
+    beats_out(3, DAT_READ, 6, 'h46, CS_S, dx);
+    rsp_in(3, RSPI_COMP_ACK, 'h46);
+    retry_out(1, 5, x, CLASS_EVICT);
+    req(4, OP_WR_UNIQUE_FULL, x, 7);
+    for (int p = 1; p <= 3; p++) snoop(p, SNP_INV, x, 'h47);
+    for (int p = 1; p <= 3; p++) rsp_in(p, RSPI_SNP_RESP, 'h47);
+    rsp_out(4, RSPO_WR_GO, 7, 'h47);
+    beats_in(4, DAT_WRITE, 'h47, ~dx);
+    rsp_out(4, RSPO_COMP, 7, 'h47);
+    grant_out(1, x, CLASS_EVICT);
+    lhn_clock::now++;
+    home.on_req(1, req_of(OP_EVICT, x, 5, 1'b1));
+    rsp_out(1, RSPO_COMP, 5, 'h48);
+    expect_errors("EVICT retried after it was taken as served", 0);
+    expect_true(home.lines[x].view.pres == '0, "W6 and the stale EVICT leave no holder");
 
     // Partial write merged over memory data, then read back
     home = new();
