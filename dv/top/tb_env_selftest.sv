@@ -1032,6 +1032,48 @@ module tb_env_selftest;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Footprints
+  // ---------------------------------------------------------------------------
+
+  // Each footprint of 24 lines holds 24 distinct lines, and a same-set one
+  // keeps them in one slice and one SLC or SF set
+  task automatic check_footprints();
+    lhn_footprint_e kinds[4];
+    lhn_footprint_e saved_kind;
+    int unsigned    saved_lines;
+    kinds       = '{FP_SMALL, FP_LARGE, FP_SAME_SLC_SET, FP_SAME_SF_SET};
+    saved_kind  = cfg.footprint;
+    saved_lines = cfg.footprint_lines;
+    foreach (kinds[k]) begin
+      bit                 seen[lhn_laddr_t];
+      bit [PA_WIDTH-1:0]  first;
+      bit                 same_set;
+      cfg.footprint       = kinds[k];
+      cfg.footprint_lines = 24;
+      env.make_footprint();
+      first    = lhn_addr_of(env.footprint[0]);
+      same_set = 1'b1;
+      foreach (env.footprint[i]) begin
+        bit [PA_WIDTH-1:0] addr;
+        addr = lhn_addr_of(env.footprint[i]);
+        seen[env.footprint[i]] = 1'b1;
+        if (slice_of(addr) != slice_of(first)) same_set = 1'b0;
+        if (kinds[k] == FP_SAME_SLC_SET && addr[15:6] != first[15:6]) same_set = 1'b0;
+        if (kinds[k] == FP_SAME_SF_SET && addr[16:6] != first[16:6]) same_set = 1'b0;
+      end
+      expect_true(env.footprint.size() == 24 && seen.num() == 24,
+                  $sformatf("footprint %0s: %0d distinct lines of %0d, 24 asked for", kinds[k].name(), seen.num(),
+                            env.footprint.size()));
+      if (kinds[k] inside {FP_SAME_SLC_SET, FP_SAME_SF_SET}) begin
+        expect_true(same_set, $sformatf("footprint %0s leaves its slice or set", kinds[k].name()));
+      end
+    end
+    cfg.footprint       = saved_kind;
+    cfg.footprint_lines = saved_lines;
+    env.make_footprint();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -1071,6 +1113,7 @@ module tb_env_selftest;
     env.start();
     lhn_clock::now = lhn_clock::now;
 
+    check_footprints();
     check_bursts();
     check_memory();
     check_requester();
