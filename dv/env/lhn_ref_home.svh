@@ -1345,10 +1345,11 @@ class lhn_ref_home;
       end
     end
 
-    // Worlds that keep the stamp order are tried first
+    // Worlds that keep the stamp order are tried first, and of those the
+    // ones that serve fewer evictions, so that both simulators pick the same
     if (strict_order && a.kind == AK_CORE && !a.txn.was_retried) begin
       foreach (a.worlds[i]) a.worlds[i].disorder = disorder(a, a.worlds[i], free);
-      a.worlds.sort() with (item.disorder);
+      a.worlds.sort() with (item.disorder * 64 + item.applied.size());
     end
     a.worlds_built = 1'b1;
     if (a.worlds.size() == 0) begin
@@ -1363,7 +1364,8 @@ class lhn_ref_home;
       bit applied;
       applied = 1'b0;
       foreach (w.applied[k]) if (w.applied[k] == floating[i]) applied = 1'b1;
-      if (floating[i].was_retried) continue;
+
+      // A resent eviction holds the stamp of its resend, where it takes its place
       if (floating[i].older_than(a.txn) != applied) count++;
     end
     return count;

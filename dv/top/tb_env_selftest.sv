@@ -611,6 +611,34 @@ module tb_env_selftest;
     expect_errors("EVICT retried after it was taken as served", 0);
     expect_true(home.lines[x].view.pres == '0, "W6 and the stale EVICT leave no holder");
 
+    // An EVICT resent after an older read is served after that read, though
+    // the read's outcome is the same either way
+    home = new();
+    lhn_log::start_capture();
+    req(1, OP_RD_SHARED, x, 1);
+    home.on_mem_read(1, 1, x, 1'b0);
+    beats_out(1, DAT_READ, 1, 'h41, CS_E, dx);
+    rsp_in(1, RSPI_COMP_ACK, 'h41);
+    req(2, OP_RD_SHARED, x, 2);
+    snoop(1, SNP_FWD_SHARED, x, 'h42, 2, 2);
+    rsp_in(1, RSPI_SNP_RESP, 'h42, CS_S, 1'b0, 1'b1);
+    beats_in(1, DAT_FWD, 'h42, dx, 2, 2, CS_S);
+    beats_out(2, DAT_FWD, 2, 'h42, CS_S, dx);
+    rsp_in(2, RSPI_COMP_ACK, 'h42);
+    req(3, OP_RD_SHARED, x, 6);
+    req(1, OP_EVICT, x, 5);
+    retry_out(1, 5, x, CLASS_EVICT);
+    grant_out(1, x, CLASS_EVICT);
+    lhn_clock::now++;
+    home.on_req(1, req_of(OP_EVICT, x, 5, 1'b1));
+    home.on_mem_read(1, 6, x, 1'b0);
+    beats_out(3, DAT_READ, 6, 'h46, CS_S, dx);
+    rsp_in(3, RSPI_COMP_ACK, 'h46);
+    expect_true(home.lines[x].view.pres == 16'h000e, "the resent EVICT was taken as served before the older read");
+    rsp_out(1, RSPO_COMP, 5, 'h47);
+    expect_errors("EVICT resent after an older read", 0);
+    expect_true(home.lines[x].view.pres == 16'h000c, "E6 after the read leaves S(2, 3)");
+
     // Partial write merged over memory data, then read back
     home = new();
     be     = 64'h0000_0000_0000_FF0F;
