@@ -122,9 +122,16 @@ each.
        accept either of two candidate readers for the capture's ADDR and
        PORT. The specification leaves free which SLC way a line takes, so
        the SLC way of a capture is checked only against other fields.
-       rand_errors bounds the counts of SF and tag injections but not of
-       data injections, whose words can be overwritten whole without a
-       read. Random double-bit injections are not modelled.
+       rand_errors bounds the counts of SF and tag injections from below
+       only, because a corrected entry is counted on every pass that reads
+       its set until its way is written. It gives data injections no bound,
+       because a corrupted word can be overwritten whole, or dropped with a
+       clean victim, without a read. The injections made are taken from
+       PENDING before the next arming, so one made in the few cycles
+       between that read and the write is not counted. Double-bit
+       injections are made by the directed error tests only. Under random
+       traffic an SF or tag one is fatal and needs a reset, and a data one
+       poisons a word of a line that the reference model cannot name.
    * - 8
      - Two register tests of the plan are not written (reg_inject and
        reg_irq)

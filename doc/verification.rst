@@ -616,8 +616,9 @@ flops started from random values. They are given in the following table.
      - Memory errors and ECC injection under traffic. After a readback of
        every line, each corrected class counts at least the SF or tag
        injections made into its array, and its capture names an armed
-       slice, a line of the footprint with its set, and a single-bit
-       syndrome.
+       slice, a line of the footprint with its set, and the syndrome of
+       code data bit 0. The MEM_READ count equals the failed memory reads,
+       and the uncorrectable classes count nothing.
      - passes
    * - rand_maint
      - Range and full maintenance under traffic

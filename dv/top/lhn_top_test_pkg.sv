@@ -472,7 +472,8 @@ package lhn_top_test_pkg;
     // belongs to a line of the footprint, so once the readback has looked up
     // every line, each SF or tag injection made has been read at least once.
     // A data word can be overwritten whole without a read, so data injections
-    // get no such bound.
+    // get no such bound. No error arises without an injection, so every
+    // capture holds the syndrome of code data bit 0.
     task rand_errors();
       bit [31:0] status;
       bit [31:0] count;
@@ -484,6 +485,8 @@ package lhn_top_test_pkg;
       bit [3:0]  mask;
       int        made[3];
       bit [3:0]  armed[3];
+      lhn_err_class_e uncorrectable[3];
+      uncorrectable = '{ERR_SF_UNCORR, ERR_TAG_UNCORR, ERR_DATA_UNCORR};
       env.random_traffic(1'b1);
       injections = 0;
       foreach (made[k]) begin
@@ -510,8 +513,13 @@ package lhn_top_test_pkg;
       failed_reads = 0;
       foreach (env.mem[s]) failed_reads += env.mem[s].read_errors;
       read_reg(err_count(int'(ERR_MEM_READ)), count);
-      check(longint'(count) >= failed_reads && longint'(count) <= 2 * failed_reads,
+      check(longint'(count) == failed_reads,
             $sformatf("ERR_COUNT[MEM_READ] is %0d after %0d failed memory reads", count, failed_reads));
+      foreach (uncorrectable[k]) begin
+        read_reg(err_count(int'(uncorrectable[k])), count);
+        check(count == 0, $sformatf("ERR_COUNT[%0s] is %0d after single-bit injections only", uncorrectable[k].name(),
+                                    count));
+      end
       check(failed_reads == 0 || status[int'(ERR_MEM_READ)], "failed memory reads not logged in ERR_STATUS");
 
       // Each corrected class against the injections into its array
@@ -541,8 +549,9 @@ package lhn_top_test_pkg;
                         regs[2][17:16]));
         check(int'(regs[2][10:0]) == (k == int'(ECC_SF) ? int'(addr[16:6]) : int'(addr[15:6])),
               $sformatf("class %0d captured set %03h for address %012h", cls, regs[2][10:0], addr));
-        check(ecc_syndrome_ok(lhn_ecc_array_e'(k), 1'b0, regs[3][7:0]),
-              $sformatf("class %0d captured syndrome %02h, which no single-bit error gives", cls, regs[3][7:0]));
+        check(int'(regs[3][7:0]) == injected_syndrome(lhn_ecc_array_e'(k), 1'b0),
+              $sformatf("class %0d captured syndrome %02h, expected %02h of an injected single-bit error", cls,
+                        regs[3][7:0], injected_syndrome(lhn_ecc_array_e'(k), 1'b0)));
         check(in_footprint(lhn_laddr_t'(addr >> LINE_OFFSET_WIDTH)),
               $sformatf("class %0d captured address %012h outside the footprint", cls, addr));
       end
