@@ -15,9 +15,14 @@ Present state
 
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
-top-level test of ``make test`` passes in both simulators except the two
-swept seeds rand_io_mix_s1001 and rand_reset_s1001 and rand_maint_s12
-(issues 16 and 17), which are marked ``known``. The design passes ``make lint``, ``make elab``,
+top-level test of ``make test`` passed in both simulators in the last
+complete run, except the seeds rand_io_mix_s1001, rand_reset_s1001 and
+rand_maint_s12, which were then marked ``known``. Two faults of the
+reference model behind those failures have since been fixed (issue 16).
+After the fixes the three seeds, rand_errors, env_selftest and five
+eviction tests passed in both simulators (Lisburn-HN Verification Plan,
+seed sweep), and no test is marked ``known``. The other top-level tests
+were not run again on the fixed model. The design passes ``make lint``, ``make elab``,
 ``make formal`` and ``make mutants``. The other items are unmet targets,
 steps of the release flow that have not been run or have not closed, and
 weaknesses found by reasoning or by the checks.
@@ -197,32 +202,31 @@ each.
        ran on the RTL of commit df00fcb, before the RAS, range walk, write
        table and link queue changes.
    * - 16
-     - rand_io_mix_s1001 and rand_reset_s1001 fail in Verilator on a
-       SNP_INV to requester 0 that the reference model does not expect
-     - In both runs requester 0 took the line S, sent an eviction (WB_CLEAN
-       at cycle 17764 on line 0xa1640, EVICT at cycle 5130 on line
-       0xb3f00) that was retried and resent, and was snooped with SNP_INV
-       by an earlier request to the line (WR_UNIQUE_FULL, row W6 at cycle
-       17885, and UPGRADE, row U2 at cycle 5488) before the eviction was
-       ordered. The model's presence vector left requester 0 out. The
-       reference model takes a RETRY for an eviction that it has already
-       counted as served without a complaint or a repair, and keeps the
-       holder removed, which gives exactly this symptom, so a model fault
-       is suspected. A repair was tried in a copy but not on a run that
-       reaches the path, and it is not in the model. rand_reset_s1001
-       passes in the second simulator, whose run takes another course.
-       rand_maint_s12 (rand_maint on seed 12, 2,000 cycles) fails in
-       Verilator in the same way, where a RD_UNIQUE in row R6 at cycle
-       10,012 snoops requester 15 and not requester 3, against the model's
-       presence vector. It passes in the second simulator.
+     - The reference model keeps one order of a line's waiting evictions
+       where the outcomes seen cannot tell them apart
+     - An eviction with no answer yet can be taken as served before a
+       transaction whose snoops and answer fit either way. The model then
+       follows the stamp order, a resent eviction taking the stamp of its
+       resend, and does not go back on the choice, except that a later
+       RETRY for the eviction puts its holder back. That repair restores the
+       holder's SF state without replaying the transactions committed in
+       between, which is exact only while none of them depended on the
+       holder. Found by reasoning while fixing the two model faults behind
+       the failures of rand_io_mix_s1001, rand_reset_s1001 and
+       rand_maint_s12 in Verilator, where a RETRY for an eviction taken as
+       served was accepted with its holder left out, and a resent eviction
+       was ranked as if it had no place in the order.
    * - 17
-     - rand_io_mix_s1001 fails in the second simulator on read data
+     - rand_io_mix_s1001 failed once in the second simulator on read data
      - In the drain after the 20,000 cycles, RD_SHARED (row R1) returned
        data that is no legal value for line 0xfb180 at cycle 21365 and for
        line 0xfb1c0 at cycle 21436, and a WB_CLEAN of 0xfb1c0 carried the
        same data. The bytes differ from the expected line in scattered
-       groups. Whether the DUT or the reference model is at fault was not
-       found, so this is an open case of possible data corruption.
+       groups. On the RTL of commit 10c7470 the seed passes in the second
+       simulator with the reference model both before and after its two
+       fixes, so the failure was not reproduced. Whether the DUT or the
+       reference model was at fault was not found, so this stays an open
+       case of possible data corruption.
    * - 18
      - The reference model updates a line's value only when a held-open
        back-invalidation or maintenance transaction closes

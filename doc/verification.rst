@@ -77,6 +77,14 @@ The components of the top-level testbench are given in the following table.
 Bound checker modules carry the RTL's concurrent assertions on handshakes,
 FIFOs and invariants, and are compiled into every test.
 
+The environment self-test (env_selftest) checks these components without
+the RTL. It runs the outcome tables, drives the reference home with worked
+message sequences and checks its verdicts, checks that every footprint holds
+the distinct lines asked for in one slice and set where it should, and runs
+the I/O master, memory model and requester model against scripted partners.
+One sequence has an eviction taken as served by a later read and then
+retried, after which a write must snoop the evicting holder.
+
 Unit testbenches
 ----------------
 
@@ -658,15 +666,23 @@ the other ten       1000, 1001       1000, 1001  1000                1000
 
 Seeds 1002 to 1019 in Verilator and 1001 to 1004 in the second simulator
 were not run, so the sweep of 20 and 5 seeds per scenario has not been met.
-The failures are listed as known issues 16 and 17. rand_io_mix with seed
-1001 was also run in the second simulator outside the sweep and failed
-there on a different check (known issue 17). rand_reset with seed 1001
-passed in the second simulator, also run outside the sweep.
+Both failures came from faults of the reference model, which handled a
+retried eviction against the ordering rules of the interface
+specification, and both were fixed. rand_io_mix with seed 1001 had also
+failed once in the second simulator on read data (known issue 17), which
+does not recur on the RTL as shipped. The two seeds stay in the test list
+as rand_io_mix_s1001 and rand_reset_s1001. After the fixes they passed in
+both simulators, as did rand_maint_s12, rand_errors, env_selftest and the
+eviction tests rand_coherence, dt_evictions, cc_wb_cross_fwd,
+cc_wb_cross_once_clean and dr9_wb_reorder. The other tests were not run
+again on the fixed model.
 
 rand_maint and dt_maint were also run on seeds 1 to 20 at their listed
 cycle counts, on the RTL as shipped. In the second simulator all 40 runs
 passed. In Verilator seeds 1 to 11 of both passed and seed 12 of
-rand_maint failed (known issue 16), and the rest were not run.
+rand_maint failed on the reference model fault. After the model fixes,
+seeds 12 to 20 of both passed in Verilator, run with the test runner's
+command line, and seeds 1 to 11 were not run again.
 
 =======
 Targets
