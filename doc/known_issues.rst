@@ -15,12 +15,17 @@ Present state
 
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
-top-level test of ``make test`` passes in both simulators except the swept
-seeds rand_io_mix_s1001, rand_reset_s1001 and rand_maint_s12, which fail in
-Verilator (issue 16) and are marked ``known``. The design passes
-``make lint``, ``make elab``, ``make formal`` and ``make mutants``. The other
-items are unmet targets, steps of the release flow that have not been run or
-have not closed, and weaknesses found by reasoning or by the checks.
+top-level test of ``make test`` passed in both simulators in the last
+complete run, except the seeds rand_io_mix_s1001, rand_reset_s1001 and
+rand_maint_s12, which were then marked ``known``. Two faults of the
+reference model behind those failures have since been fixed (issue 16), and
+no test is marked ``known``. The read data that rand_io_mix_s1001 once
+returned in the second simulator came from an I/O write fault that was
+fixed before the last release (Lisburn-HN Verification Plan, seed sweep).
+The design passes ``make lint``, ``make elab``, ``make formal`` and
+``make mutants``. The other items are unmet targets, steps of the release
+flow that have not been run or have not closed, and weaknesses found by
+reasoning or by the checks.
 
 ==========
 Known list
@@ -122,9 +127,16 @@ each.
        accept either of two candidate readers for the capture's ADDR and
        PORT. The specification leaves free which SLC way a line takes, so
        the SLC way of a capture is checked only against other fields.
-       rand_errors bounds the counts of SF and tag injections but not of
-       data injections, whose words can be overwritten whole without a
-       read. Random double-bit injections are not modelled.
+       rand_errors bounds the counts of SF and tag injections from below
+       only, because a corrected entry is counted on every pass that reads
+       its set until its way is written. It gives data injections no bound,
+       because a corrupted word can be overwritten whole, or dropped with a
+       clean victim, without a read. The injections made are taken from
+       PENDING before the next arming, so one made in the few cycles
+       between that read and the write is not counted. Double-bit
+       injections are made by the directed error tests only. Under random
+       traffic an SF or tag one is fatal and needs a reset, and a data one
+       poisons a word of a line that the reference model cannot name.
    * - 8
      - Two register tests of the plan are not written (reg_inject and
        reg_irq)
@@ -193,29 +205,20 @@ each.
        ran on the RTL of commit df00fcb, before the RAS, range walk, write
        table and link queue changes.
    * - 16
-     - rand_io_mix_s1001 and rand_reset_s1001 fail in Verilator on a
-       SNP_INV that the reference model does not expect
-     - In both runs requester 0 took the line S, sent an eviction (WB_CLEAN
-       at cycle 17764 on line 0xa1640, EVICT at cycle 5130 on line
-       0xb3f00) that was retried and resent, and was snooped with SNP_INV
-       by an earlier request to the line (WR_UNIQUE_FULL, row W6 at cycle
-       17885, and UPGRADE, row U2 at cycle 5488) before the eviction was
-       ordered. The model's presence vector left requester 0 out. The
-       reference model takes a RETRY for an eviction that it has already
-       counted as served without a complaint or a repair, and keeps the
-       holder removed, which gives exactly this symptom, so a model fault
-       is suspected. A repair was tried in a copy but not on a run that
-       reaches the path, and it is not in the model. rand_reset_s1001
-       passes in the second simulator, whose run takes another course.
-       rand_maint_s12 (rand_maint on seed 12, 2,000 cycles) fails in
-       Verilator in the same way, where a RD_UNIQUE in row R6 at cycle
-       10,012 snoops requester 15 and not requester 3, against the model's
-       presence vector. It passes in the second simulator. On the RTL of
-       commit 10c7470, rand_io_mix_s1001 fails in Verilator at cycle 5515
-       instead. Traced with ``+trace_line``, requester 15 took line 0x99180
-       S, its EVICT was retried and resent, and an I/O write (row W2)
-       snooped it with SNP_INV before the eviction was ordered, against
-       the model's presence vector, so the same fault is suspected.
+     - The reference model keeps one order of a line's waiting evictions
+       where the outcomes seen cannot tell them apart
+     - An eviction with no answer yet can be taken as served before a
+       transaction whose snoops and answer fit either way. The model then
+       follows the stamp order, a resent eviction taking the stamp of its
+       resend, and does not go back on the choice, except that a later
+       RETRY for the eviction puts its holder back. That repair restores the
+       holder's SF state without replaying the transactions committed in
+       between, which is exact only while none of them depended on the
+       holder. Found by reasoning while fixing the two model faults behind
+       the failures of rand_io_mix_s1001, rand_reset_s1001 and
+       rand_maint_s12 in Verilator, where a RETRY for an eviction taken as
+       served was accepted with its holder left out, and a resent eviction
+       was ranked as if it had no place in the order.
    * - 17
      - An I/O read is not checked against the owner's data while a core
        holds the line dirty

@@ -83,6 +83,14 @@ port and the memory masters, with the reference model's values and commits
 for them. The trace changes no stimulus, so a failing seed can be run again
 with it.
 
+The environment self-test (env_selftest) checks these components without
+the RTL. It runs the outcome tables, drives the reference home with worked
+message sequences and checks its verdicts, checks that every footprint holds
+the distinct lines asked for in one slice and set where it should, and runs
+the I/O master, memory model and requester model against scripted partners.
+One sequence has an eviction taken as served by a later read and then
+retried, after which a write must snoop the evicting holder.
+
 Unit testbenches
 ----------------
 
@@ -642,8 +650,9 @@ flops started from random values. They are given in the following table.
      - Memory errors and ECC injection under traffic. After a readback of
        every line, each corrected class counts at least the SF or tag
        injections made into its array, and its capture names an armed
-       slice, a line of the footprint with its set, and a single-bit
-       syndrome.
+       slice, a line of the footprint with its set, and the syndrome of
+       code data bit 0. The MEM_READ count equals the failed memory reads,
+       and the uncorrectable classes count nothing.
      - passes
    * - rand_maint
      - Range and full maintenance under traffic
@@ -683,20 +692,27 @@ the other ten       1000, 1001       1000, 1001  1000                1000
 
 Seeds 1002 to 1019 in Verilator and 1001 to 1004 in the second simulator
 were not run, so the sweep of 20 and 5 seeds per scenario has not been met.
-The failures are listed as known issue 16. rand_io_mix with seed 1001 was
-also run in the second simulator outside the sweep and failed there on read
-data. Run again on the RTL of commit fdfee81 with ``+trace_line``, it showed
-an I/O write burst (WRAP, 16 beats of 32 bytes over eight lines) whose bytes
-never reached two of its lines, although its B response was OKAY. The I/O
-port change of commit 2b3adc5 alone clears the failure on that RTL, and
-io_wrap_ring fails when that change is taken out of the RTL of commit
-10c7470, on which the seed passes in the second simulator. rand_reset with
-seed 1001 passed in the second simulator, also run outside the sweep.
+Both failures came from faults of the reference model, which handled a
+retried eviction against the ordering rules of the interface
+specification, and both were fixed. rand_io_mix with seed 1001 had also
+failed once in the second simulator on read data. Run again on the RTL of
+commit fdfee81 with ``+trace_line``, it showed an I/O write burst (WRAP, 16
+beats of 32 bytes over eight lines) whose bytes never reached two of its
+lines, although its B response was OKAY. The I/O port change of commit
+2b3adc5 alone clears the failure on that RTL, and io_wrap_ring fails when
+that change is taken out of the RTL of commit 10c7470. The two seeds stay in the test list
+as rand_io_mix_s1001 and rand_reset_s1001. After the fixes they passed in
+both simulators, as did rand_maint_s12, rand_errors, env_selftest and the
+eviction tests rand_coherence, dt_evictions, cc_wb_cross_fwd,
+cc_wb_cross_once_clean and dr9_wb_reorder. The other tests were not run
+again on the fixed model.
 
 rand_maint and dt_maint were also run on seeds 1 to 20 at their listed
 cycle counts, on the RTL as shipped. In the second simulator all 40 runs
 passed. In Verilator seeds 1 to 11 of both passed and seed 12 of
-rand_maint failed (known issue 16), and the rest were not run.
+rand_maint failed on the reference model fault. After the model fixes,
+seeds 12 to 20 of both passed in Verilator, run with the test runner's
+command line, and seeds 1 to 11 were not run again.
 
 =======
 Targets
