@@ -91,6 +91,9 @@ module lhn_trk_alloc
   } link_source_e;
 
   logic                                   req_ready;
+  logic                                   req_ready_q;
+  logic                                   req_push;
+  logic                                   req_out_free;
   logic                                   a1_valid;
   lhn_req_msg_t                           a1_msg;
   logic                                   a1_done;
@@ -198,7 +201,7 @@ module lhn_trk_alloc
   ) u_req_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (fab_trk_req_valid && init_done),
+      .in_valid (req_push),
       .in_ready (req_ready),
       .in_data  (fab_trk_req),
       .out_valid(a1_valid),
@@ -206,7 +209,21 @@ module lhn_trk_alloc
       .out_data (a1_msg)
   );
 
-  assign trk_fab_req_ready = req_ready && init_done;
+  // The fabric's ready leaves a flop of its own, which is the buffer's ready
+  // for the next cycle gated by the init flag, because the slice border leaves
+  // no time for logic after the flop. Ready rises one cycle after the flag.
+  assign req_push     = fab_trk_req_valid && req_ready_q;
+  assign req_out_free = !a1_valid || a1_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_ready_q <= 1'b0;
+    end else begin
+      req_ready_q <= init_done && (req_out_free || (req_ready && !req_push));
+    end
+  end
+
+  assign trk_fab_req_ready = req_ready_q;
 
   always_comb begin
     a1_req             = '0;
