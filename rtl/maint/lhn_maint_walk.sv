@@ -71,7 +71,8 @@ module lhn_maint_walk
     WALK_FINISH  = 4'd6,
     WALK_DRAIN   = 4'd7,
     WALK_ENDS    = 4'd8,
-    WALK_BOUND   = 4'd9
+    WALK_BOUND   = 4'd9,
+    WALK_SPAN    = 4'd10
   } walk_state_e;
 
   walk_state_e                                                            state_q;
@@ -121,12 +122,17 @@ module lhn_maint_walk
   logic          [      SpanWidth-1:0]                                    first_line;
   logic          [LINE_ADDR_WIDTH-1:0]                                    last_line;
   logic          [      SpanWidth-1:0]                                    span;
+  logic          [      SpanWidth-1:0]                                    span_q;
   logic          [     GroupWidth-1:0]                                    first_group;
   logic          [     GroupWidth-1:0]                                    last_group;
   logic                                                                   slice_empty;
   logic                                                                   slice_full;
   logic          [     GroupWidth-1:0]                                    group_span;
   logic          [       GroupWidth:0]                                    group_count;
+  logic          [       GroupWidth:0]                                    group_count_q;
+  logic                                                                   group_wrap;
+  logic                                                                   group_wrap_q;
+  logic                                                                   slice_empty_q;
   logic          [    SLC_SET_WIDTH:0]                                    slice_target;
   logic                                                                   slice_one_pass;
 
@@ -201,10 +207,13 @@ module lhn_maint_walk
         end
       end
       WALK_ENDS: begin
+        state_d = WALK_SPAN;
+      end
+      WALK_SPAN: begin
         state_d = WALK_BOUND;
       end
       WALK_BOUND: begin
-        state_d = slice_empty ? WALK_FINISH : WALK_SETTLE;
+        state_d = slice_empty_q ? WALK_FINISH : WALK_SETTLE;
       end
       // The window report of the held group arrives one cycle after the hold
       WALK_SETTLE: begin
@@ -334,16 +343,33 @@ module lhn_maint_walk
   assign first_group = first_line_q[SLC_SET_WIDTH-1:BANK_WIDTH];
   assign last_group = last_line_q[SLC_SET_WIDTH-1:BANK_WIDTH];
   assign group_span = last_group - first_group;
-  assign slice_empty = (first_line_q >= {1'b0, limit_q});
-  assign slice_full   = (span >= SpanWidth'(SLC_SETS)) ||
-                        ((group_span == '0) &&
-                         (last_line_q[BANK_WIDTH-1:0] < first_line_q[BANK_WIDTH-1:0]));
   assign group_count = {1'b0, group_span} + 1'b1;
-  assign slice_target = slice_full ? LastWalked : {group_count, {BANK_WIDTH{1'b0}}};
+  assign group_wrap  = (group_span == '0) &&
+                       (last_line_q[BANK_WIDTH-1:0] < first_line_q[BANK_WIDTH-1:0]);
+  assign slice_empty = (first_line_q >= {1'b0, limit_q});
+
+  // The span's carry chain is registered before the target is chosen from it,
+  // as the two together do not fit in one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_q        <= '0;
+      group_count_q <= '0;
+      group_wrap_q  <= 1'b0;
+      slice_empty_q <= 1'b0;
+    end else if (state_q == WALK_SPAN) begin
+      span_q        <= span;
+      group_count_q <= group_count;
+      group_wrap_q  <= group_wrap;
+      slice_empty_q <= slice_empty;
+    end
+  end
+
+  assign slice_full = (span_q >= SpanWidth'(SLC_SETS)) || group_wrap_q;
+  assign slice_target = slice_full ? LastWalked : {group_count_q, {BANK_WIDTH{1'b0}}};
 
   // Lines less than the index space apart whose SF half bits agree all lie in
   // one half, so the other half's SF sets hold no line of the range
-  assign slice_one_pass = (span < SpanWidth'(SLC_SETS)) &&
+  assign slice_one_pass = (span_q < SpanWidth'(SLC_SETS)) &&
                           (first_line_q[SLC_SET_WIDTH] == last_line_q[SLC_SET_WIDTH]);
 
   // ---------------------------------------------------------------------------
