@@ -167,7 +167,7 @@ for item in $params; do read_options+=(-parameter "$item"); done
   echo "read_sdc {$sdc}"
   echo "synthesize $stage_option"
   echo "report_results > {$out/results.rpt}"
-  echo "report_estimate -path_count 4 > {$out/estimate.rpt}"
+  echo "report_estimate -path_count 12 > {$out/estimate.rpt}"
   echo "report_checks -path_count 1 > {$out/worst_path.rpt}"
   echo "report_checks -path_count 50 -format end > {$out/endpoints.rpt}"
   echo "report_cell_usage > {$out/cells.rpt}"
@@ -225,7 +225,7 @@ done
 [[ -s $out/worst_path.rpt && -s $out/cells.rpt && -s $out/estimate.rpt ]] ||
   fail "a report file is empty"
 
-# Latest four paths of each kind in the layout estimate, which counts placement,
+# Worst twelve paths in the layout estimate, which counts placement,
 # the clock tree and the buffers that layout adds
 awk '
   function close_path() {
