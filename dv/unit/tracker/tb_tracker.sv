@@ -2660,7 +2660,8 @@ module tb_tracker;
     while (!txns[first].presented) begin
       @(posedge clk);
     end
-    if (txns[first].first_cycle != txns[first].valid_cycle) begin
+    // REQ ready leaves a flop, so it rises one cycle after the init flag
+    if (txns[first].first_cycle != txns[first].valid_cycle + 1) begin
       fail($sformatf(
            "request valid in the first cycle after reset taken in cycle %0d, valid in %0d",
            txns[first].first_cycle,
