@@ -60,6 +60,8 @@ module lhn_maint_walk
   localparam logic [BANK_WIDTH-1:0] LastBank = BANK_WIDTH'(NUM_BANKS - 1);
   localparam int unsigned UpperWidth = LINE_ADDR_WIDTH - BANK_WIDTH;
   localparam int unsigned SpanWidth = LINE_ADDR_WIDTH + 1;
+  localparam int unsigned SpanLowWidth = 22;
+  localparam int unsigned SpanHighWidth = SpanWidth - SpanLowWidth;
 
   typedef enum logic [3:0] {
     WALK_IDLE    = 4'd0,
@@ -122,7 +124,10 @@ module lhn_maint_walk
   logic          [      SpanWidth-1:0]                                    first_line;
   logic          [LINE_ADDR_WIDTH-1:0]                                    last_line;
   logic          [      SpanWidth-1:0]                                    span;
-  logic          [      SpanWidth-1:0]                                    span_q;
+  logic          [     SpanLowWidth:0]                                    span_low;
+  logic          [   SpanLowWidth-1:0]                                    span_low_q;
+  logic                                                                   span_borrow_q;
+  logic          [  SpanHighWidth-1:0]                                    span_high;
   logic          [     GroupWidth-1:0]                                    first_group;
   logic          [     GroupWidth-1:0]                                    last_group;
   logic                                                                   slice_empty;
@@ -339,7 +344,6 @@ module lhn_maint_walk
   // From the first line's group to the last line's, wrapping. A range of at
   // least the index space, or one whose indices wrap inside one group, takes
   // every group.
-  assign span = {1'b0, last_line_q} - first_line_q;
   assign first_group = first_line_q[SLC_SET_WIDTH-1:BANK_WIDTH];
   assign last_group = last_line_q[SLC_SET_WIDTH-1:BANK_WIDTH];
   assign group_span = last_group - first_group;
@@ -348,28 +352,37 @@ module lhn_maint_walk
                        (last_line_q[BANK_WIDTH-1:0] < first_line_q[BANK_WIDTH-1:0]);
   assign slice_empty = (first_line_q >= {1'b0, limit_q});
 
-  // The span's carry chain is registered before the target is chosen from it,
-  // as the two together do not fit in one cycle
+  // The span is subtracted in two halves, the low one in the span cycle and
+  // the high one with its borrow in the bound cycle, because one carry chain
+  // of its full width does not fit in a cycle
+  assign span_low = {1'b0, last_line_q[SpanLowWidth-1:0]} - {1'b0, first_line_q[SpanLowWidth-1:0]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      span_q        <= '0;
+      span_low_q    <= '0;
+      span_borrow_q <= 1'b0;
       group_count_q <= '0;
       group_wrap_q  <= 1'b0;
       slice_empty_q <= 1'b0;
     end else if (state_q == WALK_SPAN) begin
-      span_q        <= span;
+      span_low_q    <= span_low[SpanLowWidth-1:0];
+      span_borrow_q <= span_low[SpanLowWidth];
       group_count_q <= group_count;
       group_wrap_q  <= group_wrap;
       slice_empty_q <= slice_empty;
     end
   end
 
-  assign slice_full = (span_q >= SpanWidth'(SLC_SETS)) || group_wrap_q;
+  assign span_high = SpanHighWidth'(last_line_q[LINE_ADDR_WIDTH-1:SpanLowWidth]) -
+                     first_line_q[SpanWidth-1:SpanLowWidth] - SpanHighWidth'(span_borrow_q);
+  assign span = {span_high, span_low_q};
+
+  assign slice_full = (span >= SpanWidth'(SLC_SETS)) || group_wrap_q;
   assign slice_target = slice_full ? LastWalked : {group_count_q, {BANK_WIDTH{1'b0}}};
 
   // Lines less than the index space apart whose SF half bits agree all lie in
   // one half, so the other half's SF sets hold no line of the range
-  assign slice_one_pass = (span_q < SpanWidth'(SLC_SETS)) &&
+  assign slice_one_pass = (span < SpanWidth'(SLC_SETS)) &&
                           (first_line_q[SLC_SET_WIDTH] == last_line_q[SLC_SET_WIDTH]);
 
   // ---------------------------------------------------------------------------
