@@ -214,9 +214,12 @@ module lhn_slc_data
     assign read_in.req   = pipe_da_req;
     assign read_in.order = read_order;
 
+    // Both queues give their heads from output registers, where the bank's
+    // arrival order and the write path to the macros start
     lhn_fifo #(
-        .WIDTH(ReadSlotWidth),
-        .DEPTH(ReadDepth)
+        .WIDTH  (ReadSlotWidth),
+        .DEPTH  (ReadDepth),
+        .OUT_REG(1'b1)
     ) u_read_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -243,8 +246,9 @@ module lhn_slc_data
     assign write_in.order   = write_order;
 
     lhn_fifo #(
-        .WIDTH(WriteSlotWidth),
-        .DEPTH(WriteDepth)
+        .WIDTH  (WriteSlotWidth),
+        .DEPTH  (WriteDepth),
+        .OUT_REG(1'b1)
     ) u_write_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
