@@ -354,9 +354,12 @@ module lhn_req_port
   assign dati_msg.dat = dati_in_q;
   assign dati_msg.src_port = strap_port_id;
 
+  // The head leaves an output register, because the fabric takes the beat
+  // at the port's border
   lhn_fifo #(
-      .WIDTH($bits(lhn_dati_msg_t)),
-      .DEPTH(DATI_CREDITS)
+      .WIDTH  ($bits(lhn_dati_msg_t)),
+      .DEPTH  (DATI_CREDITS),
+      .OUT_REG(1'b1)
   ) u_dati_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
