@@ -413,9 +413,12 @@ module lhn_mem_wr
   assign w_in.last   = w_inflight_last_q;
   assign w_in.id     = w_inflight_id_q;
 
+  // The head leaves an output register, because W valid and data are block
+  // outputs
   lhn_fifo #(
-      .WIDTH($bits(w_beat_t)),
-      .DEPTH(WDataDepth)
+      .WIDTH  ($bits(w_beat_t)),
+      .DEPTH  (WDataDepth),
+      .OUT_REG(1'b1)
   ) u_w_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
