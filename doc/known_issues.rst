@@ -37,19 +37,18 @@ each.
      - Issue
      - Reason
    * - 1
-     - The full top misses 480 MHz at the slow corner by 18.9 ps
-     - Measured once by ``make synth`` on the RTL of commit a4909a0, whose
-       logic the RTL as shipped keeps (estimate after buffering, 2,014,665 cells, 2,564,533 um2).
-       The worst path runs from the pipeline's init flag to the slice's REQ
-       ready (-18.9 ps, 2 logic levels, set by the budget at the slice
-       border), and the next from the maintenance walk's first line to its
-       target register in the range walk (-12.6 ps, 40 levels). Two runs on
-       the RTL of commit cf551d6, before the range walk and the other
-       changes were merged, met the clock by 3.5 ps. The tracker's link
-       queue, the worst path of those runs, now moves only a pointer on a
-       pop and is no longer among the failing paths. A REQ ready taken
-       straight from a flop was not tried, because it moves the tracker's
-       skid logic.
+     - The full top meets 480 MHz at the slow corner in the synthesis
+       estimate only, by 22.1 ps in the worse of two runs
+     - Measured by ``make synth`` twice on the RTL of commit 3ee3a4f
+       (estimate after buffering, 2,043,921 cells, 2,570,875 um2), with
+       22.1 ps and 22.1 ps of setup slack. The worst path in both runs runs from a flop straight to
+       the slice's event output, so its slack is set by the budget at the
+       slice border and by placement, and it had 50.1 ps in a run of an
+       earlier commit. The worst path between registers had 44.7 ps. The
+       full top has not been laid out, so no routed timing exists. The
+       slice's REQ ready now rises one cycle after the pipeline's init flag,
+       which the tracker's unit bench expects, and the range walk takes one
+       cycle more before its first hold.
    * - 2
      - The tracker does not route
      - ``make pnr TOP=lhn_tracker`` ended with 1,988 router DRC violations

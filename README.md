@@ -84,12 +84,11 @@ corner of the reference flow. Open items are in
 | Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 3.38                    | bw_slc_hit    |
 | 16 RD_UNIQUE to one line, order and retries     | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line |
 | 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line_atomic |
-| Clock at the slow corner                        | 480 MHz (2,083 ps) | missed by 18.9 ps | make synth    |
+| Clock at the slow corner                        | 480 MHz (2,083 ps) | met, 22.1 ps of slack | make synth    |
 
-The clock figure is of the RTL of commit a4909a0, whose logic the RTL as
-shipped keeps, in one run. Two
-runs of an earlier RTL (commit cf551d6) met the clock by 3.5 ps. The
-synthesis figures of the full top (2,014,665 cells, 2,564,533 um2) are given
+The clock figure is the worse of two runs on the RTL of commit 3ee3a4f, in
+the synthesis estimate after buffering. The
+synthesis figures of the full top (2,043,921 cells, 2,570,875 um2) are given
 with their paths in [syn/README.rst](syn/README.rst), and the layout of each
 unit by `make pnr` beside them.
 
