@@ -1,5 +1,7 @@
 +define+LHN_GATE_LEVEL
 rtl/pkg/lhn_pkg.sv
+rtl/io/lhn_io_pkg.sv
+dv/cover/lhn_cover_count_pkg.sv
 -f rtl/common/macro_models.f
 +incdir+dv/env
 dv/env/lhn_ctl_if.sv
