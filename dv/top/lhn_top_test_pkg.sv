@@ -407,6 +407,8 @@ package lhn_top_test_pkg;
         "reg_access_types":       reg_access_types();
         "reg_capture_clear":      reg_capture_clear();
         "reg_maint_before_init":  reg_maint_before_init();
+        "reg_inject":             reg_inject();
+        "reg_irq":                reg_irq();
         "io_bursts":              io_bursts();
         "io_page_burst":          io_page_burst();
         "io_wrap_ring":           io_wrap_ring();
@@ -3488,6 +3490,7 @@ package lhn_top_test_pkg;
 
     `include "lhn_top_tests_cover.svh"
     `include "lhn_top_tests_ras.svh"
+    `include "lhn_top_tests_regs.svh"
 
   endclass
 

@@ -1,0 +1,489 @@
+// -----------------------------------------------------------------------------
+// lhn_top_tests_regs.svh
+// Error injection and interrupt register tests
+// -----------------------------------------------------------------------------
+
+    // -------------------------------------------------------------------------
+    // Injection register
+    // -------------------------------------------------------------------------
+
+    // Syndromes of the injected bits, the same in the three arrays
+    localparam bit [7:0] InjectSingleSyndrome = 8'h07;
+    localparam bit [7:0] InjectDoubleSyndrome = 8'h0C;
+
+    // Bits of ERR_STATUS, IRQ_ENABLE and IRQ_STATUS, and their reset enables
+    localparam int        StatusBits      = 11;
+    localparam bit [31:0] StatusMask      = 32'h0000_07FF;
+    localparam bit [31:0] IrqEnableReset  = 32'h0000_000A;
+    localparam int        MaintDoneBit    = 10;
+
+    function bit [31:0] inj_ctrl(bit arm, int array, bit double_bit, bit [3:0] mask);
+      return {24'h0, mask, double_bit, 2'(array), arm};
+    endfunction
+
+    // Read value: PENDING beside the written fields, and ARM while pending
+    function bit [31:0] inj_status(int array, bit double_bit, bit [3:0] mask, bit [3:0] pending);
+      return {20'h0, pending, mask, double_bit, 2'(array), pending != 0};
+    endfunction
+
+    task expect_inj(bit [31:0] expected, string what);
+      bit [31:0] value;
+      read_reg(REG_INJ_CTRL, value);
+      check(value == expected, $sformatf("%0s: INJ_CTRL reads %08h, expected %08h", what, value, expected));
+    endtask
+
+    // The injection of one slice follows the end of the requester's
+    // transaction by a few cycles, so PENDING is polled for a bounded time
+    task await_pending(int array, bit double_bit, bit [3:0] mask, bit [3:0] pending, string what);
+      bit [31:0] value;
+      for (int poll = 0; poll < 16; poll++) begin
+        read_reg(REG_INJ_CTRL, value);
+        if (value[11:8] == pending) break;
+        env.wait_cycles(4);
+      end
+      check(value == inj_status(array, double_bit, mask, pending),
+            $sformatf("%0s: INJ_CTRL reads %08h, expected %08h", what, value,
+                      inj_status(array, double_bit, mask, pending)));
+    endtask
+
+    task settle();
+      env.quiesce();
+      await_log();
+    endtask
+
+    function int ecc_class(int array, bit double_bit);
+      case (array)
+        0:       return double_bit ? int'(ERR_SF_UNCORR) : int'(ERR_SF_CORR);
+        1:       return double_bit ? int'(ERR_TAG_UNCORR) : int'(ERR_TAG_CORR);
+        default: return double_bit ? int'(ERR_DATA_UNCORR) : int'(ERR_DATA_CORR);
+      endcase
+    endfunction
+
+    // Line k of the SF and SLC set of one case in one slice
+    function lhn_laddr_t inject_line(int index, int slice, int k);
+      return lhn_make_line(slice, {3'b000, 11'h200 + 11'(index)}, 28'h1400 + 28'(4 * index + k));
+    endfunction
+
+    // Fields read back for every array, DOUBLE and mask, armed and then
+    // disarmed, with no traffic to take the injection
+    task inject_fields();
+      bit        err;
+      bit [31:0] value;
+      for (int array = 0; array < 3; array++) begin
+        for (int double_bit = 0; double_bit < 2; double_bit++) begin
+          for (int mask = 0; mask < 16; mask++) begin
+            write_reg(REG_INJ_CTRL, inj_ctrl(1'b1, array, 1'(double_bit), 4'(mask)));
+            expect_inj(inj_status(array, 1'(double_bit), 4'(mask), 4'(mask)), "armed");
+            write_reg(REG_INJ_CTRL, inj_ctrl(1'b0, array, 1'(double_bit), 4'(mask)));
+            expect_inj(inj_status(array, 1'(double_bit), 4'(mask), 4'h0), "disarmed");
+          end
+        end
+      end
+
+      // Arming again reloads PENDING, and the upper bits ignore writes
+      write_reg(REG_INJ_CTRL, inj_ctrl(1'b1, 0, 1'b0, 4'hF));
+      write_reg(REG_INJ_CTRL, 32'hFFFF_F000 | inj_ctrl(1'b1, 1, 1'b1, 4'h5));
+      expect_inj(inj_status(1, 1'b1, 4'h5, 4'h5), "armed again");
+
+      // ARRAY 3 is refused only with ARM set
+      env.apb_write(REG_INJ_CTRL, inj_ctrl(1'b1, 3, 1'b0, 4'hF), err);
+      check(err, "INJ_CTRL with ARM 1 and ARRAY 3 not refused");
+      expect_inj(inj_status(1, 1'b1, 4'h5, 4'h5), "after a refused write");
+      env.apb_write(REG_INJ_CTRL, inj_ctrl(1'b0, 3, 1'b0, 4'hF), err);
+      check(!err, "INJ_CTRL with ARM 0 and ARRAY 3 refused");
+      expect_inj(inj_status(3, 1'b0, 4'hF, 4'h0), "ARRAY 3 disarmed");
+      write_reg(REG_INJ_CTRL, 32'h0);
+      read_reg(REG_INJ_CTRL, value);
+      check(value == 0, $sformatf("INJ_CTRL reads %08h after a write of zero", value));
+    endtask
+
+    // Arming during initialization: the initialization writes take no
+    // injection, so every PENDING bit is still set once it ends
+    task inject_during_init(int array);
+      env.reset_dut(6);
+      write_reg(REG_INJ_CTRL, inj_ctrl(1'b1, array, 1'b0, 4'hF));
+      env.wait_init();
+      env.wait_cycles(8);
+      expect_inj(inj_status(array, 1'b0, 4'hF, 4'hF), $sformatf("array %0d armed during initialization", array));
+    endtask
+
+    // A disarmed injection is cancelled: the next SF writes of every slice
+    // are clean
+    task inject_cancel(int index);
+      bit [31:0] count;
+      write_reg(REG_INJ_CTRL, inj_ctrl(1'b1, 0, 1'b1, 4'hF));
+      write_reg(REG_INJ_CTRL, inj_ctrl(1'b0, 0, 1'b1, 4'hF));
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        do_op(4, OP_RD_SHARED, inject_line(index, s, 0));
+        do_op(5, OP_RD_SHARED, inject_line(index, s, 1));
+      end
+      settle();
+      expect_inj(inj_status(0, 1'b1, 4'hF, 4'h0), "cancelled");
+      expect_no_error(int'(ERR_SF_UNCORR));
+      expect_no_error(int'(ERR_SF_CORR));
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        release_line(inject_line(index, s, 0));
+        release_line(inject_line(index, s, 1));
+      end
+      settle();
+      read_reg(err_count(int'(ERR_SF_CORR)), count);
+      check(count == 0, $sformatf("ERR_COUNT[SF_CORR] is %0d after a cancelled injection", count));
+    endtask
+
+    // One arming of an array for a slice mask. Each slice in turn writes one
+    // code word of the array and reads it back, so that every slice of the
+    // mask makes its injection and logs it, and no other slice does.
+    //   SF:   RD_SHARED of line 0 writes way 0 of an empty set, and RD_SHARED
+    //         of line 1 looks the set up
+    //   tag:  WB_CLEAN of line 0 fills the SLC, and RD_SHARED of it hits
+    //   data: WB_DIRTY of line 0 writes its beats, and RD_SHARED reads them
+    task inject_case(int index, int array, bit double_bit, bit [3:0] mask, bit armed);
+      lhn_laddr_t   lines[NUM_SLICES][2];
+      lhn_capture_t exp;
+      lhn_rn_op     o;
+      bit [31:0]    regs[4];
+      bit [31:0]    first[4];
+      bit [31:0]    count;
+      bit [31:0]    prior_count;
+      bit [3:0]     pending;
+      int           cls;
+      int           first_slice;
+      longint       reads;
+      string        what;
+      cls         = ecc_class(array, double_bit);
+      what        = $sformatf("array %0d %0s mask %04b", array, double_bit ? "double" : "single", mask);
+      first_slice = -1;
+      foreach (lines[s, k]) lines[s][k] = inject_line(index, s, k);
+      expect_no_error(cls);
+      write_reg(REG_IRQ_ENABLE, IrqEnableReset | (32'(1) << cls));
+
+      // Lines brought to the requester whose eviction writes the array
+      if (array != 0) begin
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          if (array == 1) begin
+            do_op(1, OP_RD_SHARED, lines[s][0]);
+          end else begin
+            do_op(1, OP_RD_UNIQUE, lines[s][0]);
+            store(1, lines[s][0]);
+          end
+        end
+        settle();
+      end
+
+      if (!armed) write_reg(REG_INJ_CTRL, inj_ctrl(1'b1, array, double_bit, mask));
+      pending = mask;
+      expect_inj(inj_status(array, double_bit, mask, pending), $sformatf("%0s: armed", what));
+
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        read_reg(err_count(cls), prior_count);
+
+        // Write
+        case (array)
+          0:       do_op(4, OP_RD_SHARED, lines[s][0]);
+          1:       case_row("E2", 1, OP_WB_CLEAN, lines[s][0]);
+          default: case_row("E1", 1, OP_WB_DIRTY, lines[s][0]);
+        endcase
+        if (mask[s]) pending[s] = 1'b0;
+        await_pending(array, double_bit, mask, pending, $sformatf("%0s: write in slice %0d", what, s));
+
+        // The outcome of an uncorrectable word for the reference
+        if (mask[s] && double_bit) begin
+          case (array)
+            0:       env.ref_home.sf_lost(lines[s][0]);
+            1:       env.ref_home.slc_lost(lines[s][0]);
+            default: env.ref_home.poison_home(env.ref_home.get_line(lines[s][0]), 8'h01);
+          endcase
+        end
+
+        // Read
+        reads = env.mem[s].reads_done;
+        case (array)
+          0:       run_op(5, OP_RD_SHARED, lines[s][1], o);
+          default: run_op(4, OP_RD_SHARED, lines[s][0], o);
+        endcase
+        settle();
+        read_reg(err_count(cls), count);
+        if (!mask[s]) begin
+          check(count == prior_count, $sformatf("%0s: slice %0d outside the mask counted %0d events", what, s,
+                                           count - prior_count));
+        end else if (double_bit) begin
+          check(count == prior_count + 1, $sformatf("%0s: slice %0d counted %0d uncorrectable events, expected 1", what, s,
+                                               count - prior_count));
+        end else begin
+          check(count > prior_count, $sformatf("%0s: slice %0d counted no corrected event", what, s));
+        end
+        expect_inj(inj_status(array, double_bit, mask, pending), $sformatf("%0s: after the read in slice %0d", what, s));
+
+        // Outcome of the read
+        case (array)
+          0: if (mask[s] && double_bit) begin
+            longint snoops;
+            snoops = env.rn[4].snoops;
+            case_row("R1", 6, OP_RD_SHARED, lines[s][0]);
+            check(env.rn[4].snoops == snoops, $sformatf("%0s: a line whose SF way was invalidated snooped its holder",
+                                                       what));
+          end
+          1: begin
+            longint expected;
+            expected = (mask[s] && double_bit) ? 1 : 0;
+            check(env.mem[s].reads_done - reads == expected,
+                  $sformatf("%0s: the read in slice %0d made %0d memory reads, expected %0d", what, s,
+                            env.mem[s].reads_done - reads, expected));
+          end
+          default: begin
+            bit [1:0] poison;
+            poison = (mask[s] && double_bit) ? 2'b01 : 2'b00;
+            check(o.rerr == 0 && o.rpoison == poison,
+                  $sformatf("%0s: the read in slice %0d returned poison %02b resp_err %02b, expected poison %02b",
+                            what, s, o.rpoison, o.rerr, poison));
+          end
+        endcase
+
+        // The first slice of the mask is captured and held
+        if (!mask[s]) continue;
+        if (first_slice < 0) begin
+          first_slice = s;
+          exp = ecc_capture_of(-1, s, array == 0 ? int'(lines[s][0][10:0]) : int'(lines[s][0][9:0]),
+                               array == 0 ? 0 : -1, -1, int'(OP_RD_SHARED), lhn_ecc_array_e'(array), double_bit);
+          exp.syndrome = double_bit ? int'(InjectDoubleSyndrome) : int'(InjectSingleSyndrome);
+          case (array)
+            0: begin
+              expect_error(cls, exp, 1, '0, first, count);
+              expect_reader(cls, first, '{4, 5}, '{lines[s][0], lines[s][1]});
+            end
+            1: begin
+              exp.opcode = -1;
+              exp.addr   = longint'(lhn_addr_of(lines[s][0]));
+              expect_error(cls, exp, 1, '0, first, count);
+              check((int'(first[2][24:20]) == 1 && int'(first[3][11:8]) == int'(OP_WB_CLEAN)) ||
+                    (int'(first[2][24:20]) == 4 && int'(first[3][11:8]) == int'(OP_RD_SHARED)),
+                    $sformatf("%0s: captured port %0d opcode %0h, expected the WB_CLEAN of port 1 or the RD_SHARED of port 4",
+                              what, first[2][24:20], first[3][11:8]));
+            end
+            default: begin
+              exp.addr = longint'(lhn_addr_of(lines[s][0]));
+              exp.port = 4;
+              expect_error(cls, exp, 1, '0, first, count);
+            end
+          endcase
+        end else begin
+          read_capture(cls, regs);
+          foreach (regs[k]) check(regs[k] == first[k], $sformatf("%0s: capture word %0d changed from %08h to %08h in slice %0d",
+                                                                what, k, first[k], regs[k], s));
+        end
+      end
+
+      expect_inj(inj_status(array, double_bit, mask, 4'h0), $sformatf("%0s: every injection made", what));
+      check(first_slice >= 0, $sformatf("%0s: no slice captured", what));
+      read_reg(err_count(cls), count);
+      $display("reg_inject: %0s at cycle %0d: %0d events, capture LOC %08h INFO %08h", what, lhn_clock::now, count,
+               first[2], first[3]);
+
+      // An uncorrectable SF or tag entry is fatal, and the block is reset
+      clear_error(cls);
+      if (double_bit && array != 2) begin
+        reset_after_fatal(cls);
+        return;
+      end
+      foreach (lines[s, k]) release_line(lines[s][k]);
+      settle();
+      write_reg(REG_ERR_STATUS, 32'(1) << cls);
+      write_reg(err_count(cls), 32'h0);
+    endtask
+
+    task reg_inject();
+      int index;
+      index = 0;
+      inject_fields();
+      inject_cancel(index++);
+
+      // Every mask in each array with one bit, and each slice and all four
+      // with two. An arming made during initialization serves the first SF
+      // case, and one of the tag array is checked and cancelled.
+      inject_during_init(1);
+      write_reg(REG_INJ_CTRL, inj_ctrl(1'b0, 1, 1'b0, 4'hF));
+      expect_inj(inj_status(1, 1'b0, 4'hF, 4'h0), "tag injection cancelled after initialization");
+      inject_during_init(0);
+      for (int array = 0; array < 3; array++) begin
+        for (int mask = 15; mask > 0; mask--) begin
+          inject_case(index++, array, 1'b0, 4'(mask), array == 0 && mask == 15);
+        end
+      end
+      for (int array = 0; array < 3; array++) begin
+        bit [3:0] masks[5] = '{4'h1, 4'h2, 4'h4, 4'h8, 4'hF};
+        foreach (masks[k]) inject_case(index++, array, 1'b1, masks[k], 1'b0);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Interrupt
+    // -------------------------------------------------------------------------
+
+    // hn_irq follows a register write by exactly one cycle: the write takes
+    // effect at the edge that ends its access phase, and the flop of hn_irq
+    // takes the new level at the next edge
+    task write_irq(bit [APB_ADDR_WIDTH-1:0] addr, bit [31:0] value, bit old_level, bit new_level, string what);
+      write_reg(addr, value);
+      env.wait_cycles(1);
+      check(env.apb.vif.irq === old_level, $sformatf("%0s: hn_irq is %b one cycle after the write, expected %b", what,
+                                                  env.apb.vif.irq, old_level));
+      env.wait_cycles(1);
+      check(env.apb.vif.irq === new_level, $sformatf("%0s: hn_irq is %b two cycles after the write, expected %b", what,
+                                                 env.apb.vif.irq, new_level));
+    endtask
+
+    // One event of a class, on lines of its own
+    task raise_class(int cls, int index);
+      lhn_laddr_t line;
+      lhn_laddr_t other;
+      lhn_req_t   req;
+      lhn_rn_op   o;
+      bit         double_bit;
+      line       = inject_line(index, 1, 0);
+      other      = inject_line(index, 1, 1);
+      double_bit = cls inside {int'(ERR_SF_UNCORR), int'(ERR_TAG_UNCORR), int'(ERR_DATA_UNCORR)};
+      case (cls)
+        int'(ERR_SF_CORR), int'(ERR_SF_UNCORR): begin
+          inject(0, double_bit, 1);
+          do_op(4, OP_RD_SHARED, line);
+          expect_injected();
+          if (double_bit) env.ref_home.sf_lost(line);
+          do_op(5, OP_RD_SHARED, other);
+        end
+        int'(ERR_TAG_CORR), int'(ERR_TAG_UNCORR): begin
+          do_op(1, OP_RD_SHARED, line);
+          settle();
+          inject(1, double_bit, 1);
+          case_row("E2", 1, OP_WB_CLEAN, line);
+          expect_injected();
+          if (double_bit) env.ref_home.slc_lost(line);
+          do_op(4, OP_RD_SHARED, line);
+        end
+        int'(ERR_DATA_CORR), int'(ERR_DATA_UNCORR): begin
+          do_op(1, OP_RD_UNIQUE, line);
+          store(1, line);
+          settle();
+          inject(2, double_bit, 1);
+          case_row("E1", 1, OP_WB_DIRTY, line);
+          expect_injected();
+          if (double_bit) env.ref_home.poison_home(env.ref_home.get_line(line), 8'h01);
+          do_op(4, OP_RD_SHARED, line);
+        end
+        int'(ERR_MEM_READ): begin
+          env.mem[1].fail_reads(line, 1, AXI_RESP_SLVERR);
+          do_op(4, OP_RD_SHARED, line);
+        end
+        int'(ERR_MEM_WRITE): begin
+          setup(line, "SLC_DIRTY");
+          env.mem[1].wr_err_resp[line] = AXI_RESP_SLVERR;
+          push_to_memory(line, cls, index);
+          settle();
+          env.mem[1].wr_err_resp.delete(line);
+        end
+        int'(ERR_POISON_WR): begin
+          o = env.rn[4].issue_write(line, 1'b1, rng.line(), '1);
+          o.wpoison = 2'b01;
+          env.wait_op(o);
+          push_to_memory(line, cls, index);
+        end
+        int'(ERR_PROTOCOL): begin
+          req        = '0;
+          req.addr   = lhn_addr_of(line);
+          req.opcode = lhn_opcode_e'(4'hA);
+          req.txn_id = 6'd52;
+          o = env.rn[3].issue_raw(req, 1'b1);
+          env.wait_op(o);
+          check(o.got_error, "an illegal opcode was not answered ERROR");
+        end
+        default: maint(MAINT_CLEAN, line, line);
+      endcase
+
+      // Evictions of the lines log the same class at most, since a corrected
+      // SF way is written clean by its line's eviction. A lost line stays
+      // with its holder until the reset.
+      if (!(cls inside {int'(ERR_SF_UNCORR), int'(ERR_TAG_UNCORR)})) begin
+        release_line(line);
+        release_line(other);
+      end
+      settle();
+    endtask
+
+    // Every enable bit and the master enable against one status bit set
+    task irq_enables(int cls, bit [31:0] status);
+      bit [31:0] values[$];
+      bit [31:0] irq_status;
+      bit [31:0] enable;
+      bit        level;
+      bit        expected;
+      values = '{32'h0, StatusMask, StatusMask & ~(32'(1) << cls), 32'hFFFF_FFFF};
+      for (int bit_index = 0; bit_index < StatusBits; bit_index++) values.push_back(32'(1) << bit_index);
+      for (int ctrl = 1; ctrl >= 0; ctrl--) begin
+        level = env.apb.vif.irq === 1'b1;
+        expected = ctrl != 0 && (status & IrqEnableReset) != 0;
+        write_irq(REG_CTRL, 32'(ctrl), level, expected, $sformatf("class %0d, CTRL %0d", cls, ctrl));
+        level = expected;
+        foreach (values[k]) begin
+          expected = ctrl != 0 && (status & values[k]) != 0;
+          write_irq(REG_IRQ_ENABLE, values[k], level, expected,
+                    $sformatf("class %0d, CTRL %0d, IRQ_ENABLE %08h", cls, ctrl, values[k]));
+          level = expected;
+          read_reg(REG_IRQ_ENABLE, enable);
+          check(enable == (values[k] & StatusMask), $sformatf("IRQ_ENABLE reads %08h after a write of %08h", enable,
+                                                              values[k]));
+          read_reg(REG_IRQ_STATUS, irq_status);
+          check(irq_status == (status & values[k] & StatusMask),
+                $sformatf("class %0d: IRQ_STATUS %08h with ERR_STATUS %08h and IRQ_ENABLE %08h", cls, irq_status,
+                          status, values[k]));
+        end
+        write_irq(REG_IRQ_ENABLE, IrqEnableReset, level, ctrl != 0 && (status & IrqEnableReset) != 0,
+                  $sformatf("class %0d, CTRL %0d, IRQ_ENABLE back to reset", cls, ctrl));
+      end
+      write_irq(REG_CTRL, 32'h1, 1'b0, (status & IrqEnableReset) != 0, $sformatf("class %0d, CTRL back to 1", cls));
+    endtask
+
+    // Each status bit alone: its interrupt with the reset enables, every
+    // enable, then W1C writes that leave it and the one that clears it
+    task irq_class(int cls, int index);
+      bit [31:0] status;
+      bit [31:0] info;
+      bit [31:0] count;
+      bit        fatal;
+      fatal = cls inside {int'(ERR_SF_UNCORR), int'(ERR_TAG_UNCORR)};
+      expect_reg(REG_ERR_STATUS, 32'h0);
+      expect_reg(REG_IRQ_ENABLE, IrqEnableReset);
+      expect_reg(REG_CTRL, 32'h1);
+      check(env.apb.vif.irq === 1'b0, $sformatf("class %0d: hn_irq high before its event", cls));
+
+      raise_class(cls, index);
+      read_reg(REG_ERR_STATUS, status);
+      check(status == (32'(1) << cls), $sformatf("class %0d: ERR_STATUS %08h after its event", cls, status));
+      expect_reg(REG_IRQ_STATUS, status & IrqEnableReset);
+      check(env.apb.vif.irq === ((status & IrqEnableReset) != 0),
+            $sformatf("class %0d: hn_irq is %b with the reset enables", cls, env.apb.vif.irq));
+      irq_enables(cls, status);
+
+      // W1C: zero, and ones in every other bit, leave the bit set
+      write_irq(REG_IRQ_ENABLE, 32'(1) << cls, (status & IrqEnableReset) != 0, 1'b1,
+                $sformatf("class %0d enabled alone", cls));
+      write_irq(REG_ERR_STATUS, 32'h0, 1'b1, 1'b1, $sformatf("class %0d, W1C of zero", cls));
+      write_irq(REG_ERR_STATUS, ~(32'(1) << cls), 1'b1, 1'b1, $sformatf("class %0d, W1C of the other bits", cls));
+      expect_reg(REG_ERR_STATUS, 32'(1) << cls);
+      write_irq(REG_ERR_STATUS, 32'(1) << cls, 1'b1, 1'b0, $sformatf("class %0d, W1C of its bit", cls));
+      expect_reg(REG_ERR_STATUS, 32'h0);
+      expect_reg(REG_IRQ_STATUS, 32'h0);
+      if (cls != MaintDoneBit) begin
+        read_reg(capture(cls, REG_CAPTURE_INFO), info);
+        check(info[31] == 1'b0, $sformatf("class %0d: CAPTURE_INFO %08h stays valid after the W1C", cls, info));
+        read_reg(err_count(cls), count);
+        check(count > 0, $sformatf("class %0d: ERR_COUNT is zero after its event", cls));
+        write_reg(err_count(cls), 32'h0);
+      end
+      write_irq(REG_IRQ_ENABLE, IrqEnableReset, 1'b0, 1'b0, $sformatf("class %0d, enables back to reset", cls));
+      $display("reg_irq: class %0d at cycle %0d", cls, lhn_clock::now);
+      if (fatal) reset_after_fatal(cls);
+    endtask
+
+    task reg_irq();
+      int order[StatusBits] = '{0, 2, 4, 5, 6, 7, 8, 9, 10, 1, 3};
+      foreach (order[k]) irq_class(order[k], k);
+    endtask
