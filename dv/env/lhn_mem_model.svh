@@ -80,6 +80,12 @@ class lhn_mem_model;
   longint            b_reorders;
   longint            r_reorders;
 
+  // Per line: writes accepted, B responses that overtook or were overtaken
+  // by another write's, and the cycle of the last R beat of the last read
+  int                line_writes[lhn_laddr_t];
+  int                line_b_reorders[lhn_laddr_t];
+  longint            line_read_done[lhn_laddr_t];
+
   function new(int slice_id, virtual lhn_axi_if link, lhn_env_cfg env_cfg, lhn_mem_store image,
                lhn_ref_home home, longint unsigned seed);
     slice    = slice_id;
@@ -114,6 +120,10 @@ class lhn_mem_model;
   function bit idle();
     return reads.size() == 0 && cur_r == null && aw_q.size() == 0 && w_q.size() == 0 &&
            writes.size() == 0 && cur_b == null;
+  endfunction
+
+  function void count_b_reorder(lhn_laddr_t line);
+    line_b_reorders[line] = line_b_reorders.exists(line) ? line_b_reorders[line] + 1 : 1;
   endfunction
 
   function void fail_reads(lhn_laddr_t line, int count, lhn_axi_resp_e resp, bit [1:0] beats = 2'b11);
@@ -211,7 +221,11 @@ class lhn_mem_model;
       if (choices.size() > 0) begin
         int pick;
         pick  = choices[rng.below(choices.size())];
-        if (pick != 0) b_reorders++;
+        if (pick != 0) begin
+          b_reorders++;
+          count_b_reorder(writes[pick].line);
+          for (int k = 0; k < pick; k++) count_b_reorder(writes[k].line);
+        end
         cur_b = writes[pick];
       end
     end
@@ -274,6 +288,7 @@ class lhn_mem_model;
           end
         end
         reads_done++;
+        line_read_done[cur_r.line] = lhn_clock::now;
         if (cur_r.failed) begin
           read_errors++;
           lhn_log::info(2, $sformatf("memory %0d: read of line %0s ID %0d failed", slice, lhn_addr_str(cur_r.line),
@@ -293,6 +308,7 @@ class lhn_mem_model;
         fail($sformatf("write of line %0s issued before the B response of its earlier write", lhn_addr_str(line)));
       end
       wr_line[line] = wr_line.exists(line) ? wr_line[line] + 1 : 1;
+      line_writes[line] = line_writes.exists(line) ? line_writes[line] + 1 : 1;
       aw_q.push_back(vif.aw);
       writes_out++;
       if (writes_out > MEM_WRITES_MAX) fail($sformatf("%0d writes outstanding, above %0d", writes_out, MEM_WRITES_MAX));

@@ -91,8 +91,11 @@ class lhn_rn_model;
   logic [2:0]         bad_state;
   int                 owner_no_data_left;
 
-  // Cycles added to every snoop answer, for directed races
+  // Cycles added to every snoop answer, for directed races, and cycles by
+  // which the data beats of an answer to the home follow its SNP_RESP
   int                 snoop_hold;
+  int                 snoop_data_hold;
+  longint             dati_hold_until;
 
   // ---------------------------------------------------------------------------
   // State
@@ -155,6 +158,7 @@ class lhn_rn_model;
     rspi_q.delete();
     rspi_end.delete();
     dati_q.delete();
+    dati_hold_until = 0;
     dati_end.delete();
     dati_fwd_snoop.delete();
     snp_q.delete();
@@ -556,6 +560,7 @@ class lhn_rn_model;
     end
 
     l = cache.exists(line) ? cache[line] : null;
+    if (to_home && snoop_data_hold > 0) dati_hold_until = lhn_clock::now + longint'(snoop_data_hold);
     if (fwd || to_home) begin
       for (int b = 0; b < BEATS_PER_LINE; b++) begin
         lhn_dat_t beat;
@@ -858,7 +863,7 @@ class lhn_rn_model;
       if (ended != null) sent_last(ended);
     end
     vif.rn_hn_dat_valid = 1'b0;
-    if (dati_q.size() > 0 && dati_credits > 0) begin
+    if (dati_q.size() > 0 && dati_credits > 0 && lhn_clock::now >= dati_hold_until) begin
       longint fwd_snoop;
       vif.rn_hn_dat_valid = 1'b1;
       vif.rn_hn_dat       = dati_q.pop_front();

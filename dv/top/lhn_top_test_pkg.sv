@@ -1264,25 +1264,133 @@ package lhn_top_test_pkg;
     endtask
 
     // The set's dirty lines are written back together, so that several
-    // victim writes are outstanding at once and their B responses can reorder
+    // victim writes are outstanding at once and their B responses can
+    // reorder. The line must reach memory more than once, with a B response
+    // of one of its writes overtaking or overtaken by another write's.
     task dr9_wb_reorder();
       lhn_laddr_t line;
-      line = fresh_line();
+      int         slice;
+      int         writes;
+      int         reorders;
+      line  = fresh_line();
+      slice = slice_of_l(line);
       for (int round = 0; round < 6; round++) begin
         do_op(1, OP_RD_UNIQUE, line);
         store(1, line);
         do_op(1, OP_WB_DIRTY, line);
         fill_slc_set_parallel(line, round);
       end
-      check(env.mem[slice_of_l(line)].b_reorders > 0, "the memory model never completed writes out of order");
+      env.quiesce();
+      writes   = env.mem[slice].line_writes.exists(line) ? env.mem[slice].line_writes[line] : 0;
+      reorders = env.mem[slice].line_b_reorders.exists(line) ? env.mem[slice].line_b_reorders[line] : 0;
+      $display("dr9_wb_reorder: %0d writes of line %0s, %0d B responses out of order beside them, %0d on the slice",
+               writes, lhn_addr_str(line), reorders, env.mem[slice].b_reorders);
+      check(env.mem[slice].b_reorders > 0, "the memory model never completed writes out of order");
+      check(writes >= 2, $sformatf("the line reached memory %0d times, expected at least 2", writes));
+      check(reorders > 0, "no B response of the line's writes was out of order");
     endtask
 
-    task dr10_atomic_fill_order();
-      string states[3] = '{"I", "SLC_DIRTY", "UM"};
-      for (int round = 0; round < 8; round++) begin
-        foreach (states[k]) atomic_case(k == 0 ? "A1" : (k == 1) ? "A1" : "A4", states[k],
-                                        lhn_atomic_op_e'(rng.below(10)), lhn_atomic_size_e'(rng.below(2)), 1'b1);
+    // One atomic, with the cycles at which its operand and its fill reach
+    // the ports: the operand beat on DAT in of port 4, and the fill as the
+    // last R beat of the line's memory read or the owner's last DAT_SNOOP
+    // beat. An SLC hit has no fill at the ports and gives -1.
+    task atomic_order_case(string row, string state, bit fill_first, output longint operand_cycle,
+                           output longint fill_cycle, output longint answer_cycle, output longint wr_go_cycle);
+      lhn_laddr_t       line;
+      lhn_rn_op         o;
+      lhn_atomic_op_e   aop;
+      lhn_atomic_size_e size;
+      int               prior;
+      int               offset;
+      int unsigned      ready_pct;
+      int unsigned      low_max;
+      line = fresh_line();
+      setup(line, state);
+      aop    = lhn_atomic_op_e'(rng.below(10));
+      size   = lhn_atomic_size_e'(rng.below(2));
+      offset = int'(rng.below(LINE_BYTES / lhn_atomic_bytes(size))) * lhn_atomic_bytes(size);
+
+      // WR_GO held back by RSP out ready with a quick fill, or a slow fill.
+      // WR_GO follows the owner's SNP_RESP, so the owner's data beats are
+      // held behind it for the operand to come first.
+      ready_pct = cfg.rsp_ready_pct;
+      low_max   = cfg.ready_low_max;
+      if (fill_first) begin
+        cfg.rsp_ready_pct    = 5;
+        cfg.ready_low_max    = 80;
+        cfg.mem_read_lat_min = 8;
+        cfg.mem_read_lat_max = 12;
+      end else begin
+        cfg.mem_read_lat_min = 200;
+        cfg.mem_read_lat_max = 220;
+        env.rn[1].snoop_data_hold = 150;
       end
+
+      prior         = hits(row);
+      operand_cycle = -1;
+      fill_cycle    = -1;
+      answer_cycle  = -1;
+      o = env.rn[4].issue_atomic(line, offset, aop, size, atomic_operand(line, offset, aop, size, 1'b1));
+      while (!o.done) begin
+        env.wait_cycles(1);
+        if (operand_cycle < 0 && env.rn[4].vif.rn_hn_dat_valid === 1'b1 &&
+            env.rn[4].vif.rn_hn_dat.opcode == DAT_WRITE) begin
+          operand_cycle = lhn_clock::now;
+        end
+        if (env.rn[1].vif.rn_hn_dat_valid === 1'b1 && env.rn[1].vif.rn_hn_dat.opcode == DAT_SNOOP) begin
+          fill_cycle = lhn_clock::now;
+        end
+        if (env.rn[1].vif.rn_hn_rsp_valid === 1'b1 && env.rn[1].vif.rn_hn_rsp.opcode == RSPI_SNP_RESP) begin
+          answer_cycle = lhn_clock::now;
+        end
+      end
+      wr_go_cycle = o.wr_go_cycle;
+      if (state == "I" && env.mem[slice_of_l(line)].line_read_done.exists(line)) begin
+        fill_cycle = env.mem[slice_of_l(line)].line_read_done[line];
+      end
+      cfg.rsp_ready_pct         = ready_pct;
+      cfg.ready_low_max         = low_max;
+      env.rn[1].snoop_data_hold = 0;
+      expect_row(row, prior);
+      do_op(7, OP_RD_SHARED, line);
+      release_line(line);
+    endtask
+
+    // Atomics on SLC miss, SLC hit and dirty-owner lines in both timings.
+    // On a miss each order of operand and fill must have occurred at the
+    // ports. On an owner line WR_GO follows the owner's SNP_RESP, so the
+    // operand can come first only when the owner's data beats lag its
+    // SNP_RESP, which the slow timing makes them do. The order is reported,
+    // and WR_GO must follow the answer. An SLC hit gives no fill at the
+    // ports.
+    task dr10_atomic_fill_order();
+      string  states[3] = '{"I", "SLC_DIRTY", "UM"};
+      string  rows[3]   = '{"A1", "A1", "A4"};
+      int     operand_first[3];
+      int     fill_first[3];
+      longint operand_cycle;
+      longint fill_cycle;
+      longint answer_cycle;
+      longint wr_go_cycle;
+      for (int round = 0; round < 8; round++) begin
+        foreach (states[k]) begin
+          atomic_order_case(rows[k], states[k], 1'(round % 2), operand_cycle, fill_cycle, answer_cycle, wr_go_cycle);
+          if (states[k] == "UM") begin
+            check(answer_cycle >= 0 && wr_go_cycle > answer_cycle,
+                  $sformatf("A4: WR_GO at cycle %0d, the owner's SNP_RESP at cycle %0d", wr_go_cycle, answer_cycle));
+          end
+          if (operand_cycle < 0 || fill_cycle < 0) continue;
+          if (operand_cycle < fill_cycle) operand_first[k]++;
+          else fill_first[k]++;
+        end
+      end
+      foreach (states[k]) begin
+        $display("dr10_atomic_fill_order: %0s %0s: operand first %0d times, fill first %0d times", rows[k], states[k],
+                 operand_first[k], fill_first[k]);
+      end
+      check(operand_first[0] > 0, "A1 from I: the operand never reached the port before the fill");
+      check(fill_first[0] > 0, "A1 from I: the fill never reached the port before the operand");
+      check(fill_first[2] > 0, "A4 from UM: no owner's data reached the port");
     endtask
 
     // -------------------------------------------------------------------------
