@@ -8,3 +8,4 @@ dv/cover/lhn_io_write_cover.sv
 dv/cover/lhn_maint_walk_cover.sv
 dv/cover/lhn_cfg_ras_cover.sv
 dv/cover/lhn_mem_wr_cover.sv
+dv/cover/lhn_req_port_cover.sv

@@ -12,6 +12,8 @@ package lhn_cover_count_pkg;
   int unsigned wbb_full_cycles;
   int unsigned write_table_full_cycles;
   int unsigned binv_pool_full_cycles;
+  int unsigned request_all_slices_valid_cycles;
+  int unsigned request_all_slices_cycles;
 
   function automatic void add_sf_claim();
     sf_claims++;
@@ -31,6 +33,14 @@ package lhn_cover_count_pkg;
 
   function automatic void add_binv_pool_full();
     binv_pool_full_cycles++;
+  endfunction
+
+  function automatic void add_request_all_slices_valid();
+    request_all_slices_valid_cycles++;
+  endfunction
+
+  function automatic void add_request_all_slices();
+    request_all_slices_cycles++;
   endfunction
 
 endpackage

@@ -2052,6 +2052,14 @@ class lhn_ref_home;
     end
   endfunction
 
+  // A holder that dropped its copy silently, against obligation 7, stays
+  // recorded by the SF and answers the line's snoops from I
+  function void dropped(int port, lhn_laddr_t line);
+    lhn_ref_line rec;
+    rec = get_line(line);
+    rec.view.hv[port] = HV_I;
+  endfunction
+
   // An uncorrectable SLC tag invalidates its way. A dirty copy is lost, so the
   // line's value at home falls back to memory.
   function void slc_lost(lhn_laddr_t line);

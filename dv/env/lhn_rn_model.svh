@@ -132,6 +132,7 @@ class lhn_rn_model;
   longint             issued;
   longint             completed;
   longint             snoops;
+  longint             stray_snoops;
   longint             beats_in;
   longint             beats_out;
   longint             last_fwd_snoop_cycle;
@@ -212,6 +213,12 @@ class lhn_rn_model;
       cache[line].state = state;
     end
     chk.state_change(port, line, state, evicting, why);
+  endfunction
+
+  // Drops a line without a message, against obligation 7, for the test of
+  // a CLEAN answered from I
+  function void drop_silently(lhn_laddr_t line);
+    set_state(line, CS_I, "dropped silently");
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -533,6 +540,7 @@ class lhn_rn_model;
 
     // A snoop the line's state cannot explain is answered from the state it has
     if (!expected) begin
+      stray_snoops++;
       if (!allow_stray_snoops) begin
         fail($sformatf("%0s for line %0s held in %0s", s.msg.opcode.name(), lhn_addr_str(line), state.name()));
       end

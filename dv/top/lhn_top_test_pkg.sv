@@ -439,6 +439,8 @@ package lhn_top_test_pkg;
         "mem_write_full":         mem_write_full();
         "binv_pool_full":         binv_pool_full();
         "request_all_slices":     request_all_slices();
+        "mem_reads_general_pool": mem_reads_general_pool();
+        "clean_not_held":         clean_not_held();
         "ptl_write_early_io_read": ptl_write_early_io_read();
         default: begin
           fail($sformatf("no test named %0s", test));

@@ -354,38 +354,120 @@
       env.quiesce();
     endtask
 
-    // Ports 1 to 15 send their requests to slice s in cycle s, 15 - skew * s
-    // of them, and port 0 then sends one request to each slice. Slice s
-    // starts granting one cycle later than slice s - 1, so with skew 1 each
-    // slice reaches port 0 in the same cycle and its four queues are
-    // granted together. Skews 0 and 2 cover a slice that grants at another
-    // rate.
-    task request_all_slices();
+    // Only general entries read memory, 50 per slice
+    localparam int GeneralEntries = 50;
+
+    // Reads of 64 lines of slice 0 while memory answers after 1,500 cycles,
+    // so that every general entry waits on a memory read at once and the
+    // rest are retried
+    task mem_reads_general_pool();
       lhn_rn_op ops[$];
-      int       index;
-      index = 0;
-      for (int round = 0; round < 6; round++) begin
-        int skew;
-        skew = round % 3;
+      cfg.mem_read_lat_min = 1500;
+      cfg.mem_read_lat_max = 1600;
+      for (int i = 0; i < 64; i++) begin
+        ops.push_back(env.rn[i % NUM_REQ_PORTS].issue(OP_RD_SHARED, lhn_make_line(0, 14'h0400 + 14'(i), 28'h2200)));
+      end
+      foreach (ops[k]) env.wait_op(ops[k]);
+      cfg.mem_read_lat_min = 64;
+      cfg.mem_read_lat_max = 80;
+      $display("mem_reads_general_pool: %0d memory reads outstanding at most on slice 0, %0d retries",
+               env.mem[0].max_reads, env.ref_home.retries);
+      check(env.mem[0].max_reads >= GeneralEntries, $sformatf("at most %0d memory reads were outstanding on slice 0",
+                                                              env.mem[0].max_reads));
+      foreach (env.rn[p]) env.rn[p].evict_all();
+      env.quiesce();
+    endtask
+
+    // A port's request reaches the slice's arbiter through a head register
+    // and a spare entry, so its four slice queues all hold a request only
+    // while two more of its requests wait at each slice. Ports 1 to 15 send
+    // per_port requests to each slice in turns, slice after slice, and in
+    // the last turn only 15 - skew * s of them go to slice s, so that the
+    // slices, which start one cycle apart, can end their backlogs together.
+    // Port 0 then sends three requests to each slice behind them, whose
+    // third ones wait in its four queues until the backlogs end.
+    task request_round(int round, int per_port, int skew, int delay, ref int index);
+      lhn_rn_op ops[$];
+      for (int turn = 0; turn < per_port; turn++) begin
         for (int s = 0; s < NUM_SLICES; s++) begin
           for (int p = 1; p < NUM_REQ_PORTS; p++) begin
-            if (p <= NUM_REQ_PORTS - 1 - skew * s) begin
+            if (turn < per_port - 1 || p <= NUM_REQ_PORTS - 1 - skew * s) begin
               index++;
               ops.push_back(env.rn[p].issue(OP_RD_SHARED, lhn_make_line(s, 14'(index), 28'h0A00 + 28'(round))));
             end
           end
           env.wait_cycles(1);
         end
+      end
+      env.wait_cycles(delay);
+      for (int turn = 0; turn < 3; turn++) begin
         for (int s = 0; s < NUM_SLICES; s++) begin
           index++;
           ops.push_back(env.rn[0].issue(OP_RD_SHARED, lhn_make_line(s, 14'(index), 28'h0A00 + 28'(round))));
-          env.wait_cycles(1);
         end
-        foreach (ops[k]) env.wait_op(ops[k]);
-        ops.delete();
-        foreach (env.rn[p]) env.rn[p].evict_all();
-        env.quiesce();
       end
+      foreach (ops[k]) env.wait_op(ops[k]);
+      foreach (env.rn[p]) env.rn[p].evict_all();
+      env.quiesce();
+    endtask
+
+    // The rounds sweep the backlog, its skew and the delay of port 0 until
+    // one port has requests to all four slices taken in one cycle
+    task request_all_slices();
+      int index;
+      int round;
+      index = 0;
+      round = 0;
+      for (int per_port = 2; per_port > 0; per_port--) begin
+        for (int skew = 0; skew < 4; skew++) begin
+          for (int delay = 0; delay < 8; delay += 4) begin
+            if (lhn_cover_count_pkg::request_all_slices_cycles > 0) break;
+            request_round(round++, per_port, skew, delay, index);
+          end
+        end
+      end
+      $display("request_all_slices: %0d rounds, %0d cycles with a port's four slice queues valid, %0d with all four taken",
+               round, lhn_cover_count_pkg::request_all_slices_valid_cycles,
+               lhn_cover_count_pkg::request_all_slices_cycles);
+      check(lhn_cover_count_pkg::request_all_slices_cycles > 0,
+            "no port had requests to all four slices taken in one cycle");
+    endtask
+
+    // -------------------------------------------------------------------------
+    // CLEAN answered from I
+    // -------------------------------------------------------------------------
+
+    // A requester that drops an E line silently, against obligation 7,
+    // answers the CLEAN of row C3 with I and no data. The row then writes the
+    // dirty SLC copy to memory and logs nothing. The line is in both the SLC
+    // and the SF, so the walk makes two transactions, and since the SF still
+    // records the port, the second snoops it again. The block is reset after
+    // the case.
+    task clean_not_held();
+      lhn_laddr_t line;
+      bit [31:0]  status;
+      longint     snoops;
+      int         prior;
+      line = fresh_line();
+      setup(line, "SLC_DIRTY");
+      case_row("R1", 1, OP_RD_SHARED, line);
+      check(env.rn[1].state_of(line) == CS_E, $sformatf("port 1 holds the line in %0s, expected E",
+                                                        env.rn[1].state_of(line).name()));
+      env.rn[1].drop_silently(line);
+      env.ref_home.dropped(1, line);
+      env.rn[1].allow_stray_snoops = 1'b1;
+      snoops = env.rn[1].stray_snoops;
+      prior  = hits("C3");
+      maint(MAINT_CLEAN, line, line + 1);
+      expect_row("C3", prior);
+      check(env.rn[1].stray_snoops > snoops, "no CLEAN reached port 1 after it dropped the line");
+      check_memory_clean(line, line + 1, 1'b0);
+      await_log();
+      read_reg(REG_ERR_STATUS, status);
+      check(status == (32'(1) << 10), $sformatf("ERR_STATUS %08h after the CLEAN, expected MAINT_DONE alone", status));
+      env.rn[1].allow_stray_snoops = 1'b0;
+      env.reset_dut(6);
+      env.wait_init();
     endtask
 
     // -------------------------------------------------------------------------
