@@ -124,9 +124,12 @@ Verification Plan) and in ``make test``.
      - major
      - A write of a line still in the write table waits for its B response.
      - mem_random (unit, out-of-order B on repeated writes): passes.
-       dr9_wb_reorder (top level): passes. It counts B responses returned
-       out of order on the slice, but not a write that waited for the B
-       response of an earlier write of its own line.
+       dr9_wb_reorder (top level) requires at least two writes of the line
+       at the memory port and a B response of one of them out of order
+       against another write's. A write that waited inside the home for the
+       B response of an earlier write of its line cannot be told at the
+       ports from one issued late, and is not counted. Passes in the second
+       simulator, not yet run in Verilator.
    * - DR-10
      - An atomic's operand had no storage of its own. It landed in the line
        buffer, and the memory fill either skipped those bytes or overwrote
@@ -135,9 +138,15 @@ Verification Plan) and in ``make test``.
      - A per-entry operand register, and a written-byte mask so that base
        data never overwrites written bytes.
      - tracker_buffer (unit, both fill orders): passes.
-       dr10_atomic_fill_order and atomic_over_silent_owner (top level):
-       pass in both simulators. dr10_atomic_fill_order does not check
-       which of the operand and the fill arrived first in each case.
+       dr10_atomic_fill_order and atomic_over_silent_owner (top level).
+       dr10_atomic_fill_order requires, on an SLC miss, the operand beat at
+       the requester port both before and after the last R beat of the
+       line at the memory port. On a dirty owner WR_GO follows the owner's
+       answer, and the operand came after the owner's data in every case,
+       even with the data held 150 cycles behind the SNP_RESP. The fill of
+       an SLC hit is not seen at the ports. atomic_over_silent_owner passes
+       in both simulators, and dr10_atomic_fill_order in the second
+       simulator, not yet run in Verilator.
    * - DR-11
      - Field widths did not add up. The SF entry counted a separate valid
        bit (54 bits), the SLC tags were sized at 0.75 Mbit, and the masks

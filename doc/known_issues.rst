@@ -17,7 +17,11 @@ Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators except the two
 swept seeds rand_io_mix_s1001 and rand_reset_s1001 and rand_maint_s12
-(issues 16 and 17), which are marked ``known``. The design passes ``make lint``, ``make elab``,
+(issues 16 and 17), which are marked ``known``. reg_inject, reg_irq,
+mem_reads_general_pool, clean_not_held and the changed request_all_slices,
+dr9_wb_reorder and dr10_atomic_fill_order have passed in the second
+simulator only, because their Verilator build had not finished on the
+loaded machine when this revision was made. The design passes ``make lint``, ``make elab``,
 ``make formal`` and ``make mutants``. The other items are unmet targets,
 steps of the release flow that have not been run or have not closed, and
 weaknesses found by reasoning or by the checks.
@@ -126,12 +130,17 @@ each.
        data injections, whose words can be overwritten whole without a
        read. Random double-bit injections are not modelled.
    * - 8
-     - Two register tests of the plan are not written (reg_inject and
-       reg_irq)
-     - The error class tests inject through the same registers and read
-       the captures, counters and interrupt, but the plan's sweeps over
-       every array and slice mask, the ARM self-clear and every interrupt
-       enable are not run.
+     - The register tests check some values of an injection loosely
+     - reg_inject counts at least one event for a single-bit injection and
+       exactly one for a double-bit one, because a corrected entry is
+       counted by every pass that reads its set, the writer's own later
+       passes included. It accepts either candidate reader in the SF and tag
+       captures and leaves the SLC way of tag and data captures unchecked.
+       After a double-bit SF or tag injection it runs one read of the lost
+       line and then resets the block, as the specification requires.
+       reg_irq checks ``hn_irq`` exactly one cycle after each register
+       write, but after an event only within the 16 cycles in which the
+       event must be logged.
    * - 9
      - sf_free_claim_rows does not tell a way freed at lookup from one
        freed in the completion pass
@@ -164,16 +173,24 @@ each.
        points to the phase of the traffic against the pipeline's
        free-running victim LFSR. That cause was not confirmed.
    * - 13
-     - Three cover points of the test plan are not reached
-     - c_request_all_slices (the requester port checker's cover) is aimed
-       at by request_all_slices but was not reached in its Verilator
-       coverage run. c_mem_reads_general_pool, a slice with all 50 general
-       entries reading memory, was reached before this release's changes
-       and not in the last CI run, and the test that reached it has not
-       been found again. c_clean_not_held needs a requester that drops a
-       line silently, for which the specification defines no check. All
-       three are listed as known in ``dv/coverage/exclusions.txt``. Lines
-       (99.8%) and branches (99.9%) meet the target in the last CI run.
+     - Some design review cases are seen at the ports only in part, and
+       c_clean_not_held needs a requester that breaks obligation 7
+     - dr9_wb_reorder sees repeated writes of its line and out-of-order B
+       responses on them, but a write held inside the home for the B
+       response of an earlier write of its line cannot be told at the ports
+       from one issued late. dr10_atomic_fill_order sees both orders of the
+       operand and the memory fill on an SLC miss. On a dirty owner WR_GO
+       waits for the owner's answer, and the operand followed the owner's
+       data in every case, so the other order is not reached at the top
+       level. The fill of an SLC hit is not seen at the ports.
+       clean_not_held drops a line silently in the requester model so that
+       the CLEAN of row C3 is answered I without data, and resets the block
+       after the row, because the SF still records the port and later
+       snoops of the line would be answered without data.
+       request_all_slices reaches c_request_all_slices under one timing of
+       its sweep, which is found anew for each seed. The three cover points
+       stay listed as known in ``dv/coverage/exclusions.txt`` until a
+       Verilator coverage run of these tests shows them hit.
    * - 14
      - The message model runs of ``make model`` miss their 300 s limit on
        a loaded machine

@@ -260,12 +260,19 @@ The tests for the design review findings are given in the following table.
      - passes
    * - dr9_wb_reorder
      - Repeated evictions of one line with the memory model completing
-       writes out of order.
-     - passes
+       writes out of order. The line must reach memory at least twice, and
+       a B response of one of its writes must overtake or be overtaken by
+       another write's.
+     - passes in the second simulator
    * - dr10_atomic_fill_order
-     - Atomics on SLC miss, SLC hit and dirty-owner lines, with the operand
-       and the fill arriving in both orders.
-     - passes
+     - Atomics on SLC miss, SLC hit and dirty-owner lines, in two timings:
+       slow memory with the owner's data beats held 150 cycles behind its
+       SNP_RESP, and WR_GO held back by RSP out ready with fast memory. On a
+       miss the operand beat on DAT in must come both before and after the
+       last R beat of the line. On an owner line WR_GO must follow the
+       owner's SNP_RESP, and the order of the operand and the owner's data
+       is reported. An SLC hit has no fill at the ports.
+     - passes in the second simulator
    * - sr2_sf_claim
      - A seventeenth line of a full SF set is read while each of the 16
        lines keeps two RD_UNIQUE requests in flight from three ports in
@@ -357,10 +364,24 @@ fails when the case did not occur.
        back-invalidation entries are all busy.
      - passes
    * - request_all_slices
-     - Ports 1 to 15 queue requests to the four slices with backlogs that
-       drain in one cycle, and port 0 queues one request behind them at
-       each slice, so that its four slice queues are granted together.
-     - passes
+     - Ports 1 to 15 queue one or two requests to each slice, with backlogs
+       skewed so that the four slices can end them in one cycle, and port 0
+       then queues three requests to each slice behind them, so that its
+       third ones wait in all four of its slice queues. The rounds sweep the
+       backlog, its skew and the delay of port 0 until a port's four slice
+       queues are taken in one cycle, which must happen.
+     - passes in the second simulator
+   * - mem_reads_general_pool
+     - 64 reads of lines of slice 0 while memory answers after 1,500
+       cycles. At least 50 memory reads (the general entries) must be
+       outstanding at once on the slice.
+     - passes in the second simulator
+   * - clean_not_held
+     - A requester drops an E line silently, against obligation 7, and a
+       CLEAN of the line (row C3) is answered I without data. The dirty SLC
+       copy must reach memory, nothing is logged but MAINT_DONE, and the
+       block is reset afterwards because the SF still records the port.
+     - passes in the second simulator
    * - ptl_write_early_io_read
      - WR_UNIQUE_PTL over an owner in M (row W4) with RSP out ready at 5%,
        and an I/O read of the line issued at WR_GO. At least one read of
@@ -426,9 +447,20 @@ The register and RAS tests are given in the following table.
        reset
      - passes
    * - reg_inject
-     - Single and double injection into each array and slice mask,
-       correction, capture, counters, ARM self-clear
-     - not written
+     - INJ_CTRL read back for every array, DOUBLE and mask, armed and
+       disarmed, ARRAY 3 refused with ARM only, an arming made during
+       initialization still pending after it, and a disarmed injection that
+       corrupts nothing. One arming per array for every slice mask with one
+       flipped bit, and for each one-slice mask and all four with two. Each
+       slice in turn writes one code word of the array and reads it back.
+       PENDING and ARM clear slice by slice for the mask only, each slice of
+       the mask counts its event (exactly one when double) and no other
+       slice counts, and the first slice is captured with its set, the SF
+       way 0 and syndrome 0x07 or 0x0C. A double-bit SF entry loses its line
+       (a later read is row R1 without a snoop), a double-bit tag turns the
+       hit into a memory read, and a double-bit data word is read poisoned.
+       The block is reset after each SF or tag double-bit case.
+     - passes in the second simulator
    * - reg_capture_hold
      - A MEM_READ capture holds the first error through a second event and
        writes of the other status bits and of the counter, and is loaded
@@ -436,8 +468,14 @@ The register and RAS tests are given in the following table.
        same cycle are run by reg_capture_clear.
      - passes
    * - reg_irq
-     - Interrupt from each status bit, enables, master enable
-     - not written
+     - Each ERR_STATUS bit alone, from its own event. ``hn_irq`` with the
+       reset enables (SF_UNCORR and TAG_UNCORR only), with each IRQ_ENABLE
+       bit alone, all bits, all but the set one and none, under CTRL.IRQ_EN
+       1 and 0, and IRQ_STATUS for each. ``hn_irq`` must take its new level
+       exactly one cycle after the write that changes it. W1C of zero and of
+       every other bit leaves the bit set, and W1C of the bit clears it and
+       its capture.
+     - passes in the second simulator
    * - reg_maint
      - Start, busy, done, refused writes while busy and before
        initialization
@@ -1111,7 +1149,10 @@ Cover points    225 of 231            97.4%       all
 
 Line and branch coverage meet the target. The six cover points that no run
 reached are listed as known in ``dv/coverage/exclusions.txt`` and in the
-known issues, so ``make coverage`` reports them without failing. The lines
+known issues, so ``make coverage`` reports them without failing.
+request_all_slices, mem_reads_general_pool and clean_not_held now check at
+the ports that they reach c_request_all_slices, c_mem_reads_general_pool
+and c_clean_not_held, but have not yet run in a Verilator coverage build. The lines
 and branches not covered are given in ``build/coverage/report.txt``. Among
 them are the default arm of the pipeline's case over a holder's reported
 state, which only a snoop answer with an illegal new state reaches, and the
