@@ -128,8 +128,8 @@ Verification Plan) and in ``make test``.
        at the memory port and a B response of one of them out of order
        against another write's. A write that waited inside the home for the
        B response of an earlier write of its line cannot be told at the
-       ports from one issued late, and is not counted. Passes in the second
-       simulator, not yet run in Verilator.
+       ports from one issued late, and is not counted. Passes in both
+       simulators.
    * - DR-10
      - An atomic's operand had no storage of its own. It landed in the line
        buffer, and the memory fill either skipped those bytes or overwrote
@@ -144,9 +144,7 @@ Verification Plan) and in ``make test``.
        line at the memory port. On a dirty owner WR_GO follows the owner's
        answer, and the operand came after the owner's data in every case,
        even with the data held 150 cycles behind the SNP_RESP. The fill of
-       an SLC hit is not seen at the ports. atomic_over_silent_owner passes
-       in both simulators, and dr10_atomic_fill_order in the second
-       simulator, not yet run in Verilator.
+       an SLC hit is not seen at the ports. Both pass in both simulators.
    * - DR-11
      - Field widths did not add up. The SF entry counted a separate valid
        bit (54 bits), the SLC tags were sized at 0.75 Mbit, and the masks

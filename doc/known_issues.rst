@@ -17,11 +17,10 @@ Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators except the two
 swept seeds rand_io_mix_s1001 and rand_reset_s1001 and rand_maint_s12
-(issues 16 and 17), which are marked ``known``. reg_inject, reg_irq,
-mem_reads_general_pool, clean_not_held and the changed request_all_slices,
-dr9_wb_reorder and dr10_atomic_fill_order have passed in the second
-simulator only, because their Verilator build had not finished on the
-loaded machine when this revision was made. The design passes ``make lint``, ``make elab``,
+(issues 16 and 17), which are marked ``known``. reg_inject has passed in the
+second simulator, and its Verilator run (66,000 cycles in a coverage build
+without optimization on a loaded machine) had not ended when this revision
+was made. The design passes ``make lint``, ``make elab``,
 ``make formal`` and ``make mutants``. The other items are unmet targets,
 steps of the release flow that have not been run or have not closed, and
 weaknesses found by reasoning or by the checks.
@@ -188,9 +187,7 @@ each.
        after the row, because the SF still records the port and later
        snoops of the line would be answered without data.
        request_all_slices reaches c_request_all_slices under one timing of
-       its sweep, which is found anew for each seed. The three cover points
-       stay listed as known in ``dv/coverage/exclusions.txt`` until a
-       Verilator coverage run of these tests shows them hit.
+       its sweep, which is found anew for each seed.
    * - 14
      - The message model runs of ``make model`` miss their 300 s limit on
        a loaded machine

@@ -263,7 +263,7 @@ The tests for the design review findings are given in the following table.
        writes out of order. The line must reach memory at least twice, and
        a B response of one of its writes must overtake or be overtaken by
        another write's.
-     - passes in the second simulator
+     - passes
    * - dr10_atomic_fill_order
      - Atomics on SLC miss, SLC hit and dirty-owner lines, in two timings:
        slow memory with the owner's data beats held 150 cycles behind its
@@ -272,7 +272,7 @@ The tests for the design review findings are given in the following table.
        last R beat of the line. On an owner line WR_GO must follow the
        owner's SNP_RESP, and the order of the operand and the owner's data
        is reported. An SLC hit has no fill at the ports.
-     - passes in the second simulator
+     - passes
    * - sr2_sf_claim
      - A seventeenth line of a full SF set is read while each of the 16
        lines keeps two RD_UNIQUE requests in flight from three ports in
@@ -370,18 +370,18 @@ fails when the case did not occur.
        third ones wait in all four of its slice queues. The rounds sweep the
        backlog, its skew and the delay of port 0 until a port's four slice
        queues are taken in one cycle, which must happen.
-     - passes in the second simulator
+     - passes
    * - mem_reads_general_pool
      - 64 reads of lines of slice 0 while memory answers after 1,500
        cycles. At least 50 memory reads (the general entries) must be
        outstanding at once on the slice.
-     - passes in the second simulator
+     - passes
    * - clean_not_held
      - A requester drops an E line silently, against obligation 7, and a
        CLEAN of the line (row C3) is answered I without data. The dirty SLC
        copy must reach memory, nothing is logged but MAINT_DONE, and the
        block is reset afterwards because the SF still records the port.
-     - passes in the second simulator
+     - passes
    * - ptl_write_early_io_read
      - WR_UNIQUE_PTL over an owner in M (row W4) with RSP out ready at 5%,
        and an I/O read of the line issued at WR_GO. At least one read of
@@ -475,7 +475,7 @@ The register and RAS tests are given in the following table.
        exactly one cycle after the write that changes it. W1C of zero and of
        every other bit leaves the bit set, and W1C of the bit clears it and
        its capture.
-     - passes in the second simulator
+     - passes
    * - reg_maint
      - Start, busy, done, refused writes while busy and before
        initialization
@@ -1147,12 +1147,12 @@ Branch          2,378 of 2,381        99.9%       90%
 Cover points    225 of 231            97.4%       all
 ==============  ====================  ==========  ======
 
-Line and branch coverage meet the target. The six cover points that no run
-reached are listed as known in ``dv/coverage/exclusions.txt`` and in the
-known issues, so ``make coverage`` reports them without failing.
-request_all_slices, mem_reads_general_pool and clean_not_held now check at
-the ports that they reach c_request_all_slices, c_mem_reads_general_pool
-and c_clean_not_held, but have not yet run in a Verilator coverage build. The lines
+Line and branch coverage meet the target. Of the six cover points that this
+run did not reach, c_request_all_slices, c_mem_reads_general_pool and
+c_clean_not_held are now reached by request_all_slices,
+mem_reads_general_pool and clean_not_held, which check at the ports that
+their case happened. A Verilator coverage run of the touched tests
+(``make coverage`` on their runs) hit all three. The lines
 and branches not covered are given in ``build/coverage/report.txt``. Among
 them are the default arm of the pipeline's case over a holder's reported
 state, which only a snoop answer with an illegal new state reaches, and the
