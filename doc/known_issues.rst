@@ -17,10 +17,7 @@ Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators except the two
 swept seeds rand_io_mix_s1001 and rand_reset_s1001 and rand_maint_s12
-(issues 16 and 17), which are marked ``known``. reg_inject has passed in the
-second simulator, and its Verilator run (66,000 cycles in a coverage build
-without optimization on a loaded machine) had not ended when this revision
-was made. The design passes ``make lint``, ``make elab``,
+(issues 16 and 17), which are marked ``known``. The design passes ``make lint``, ``make elab``,
 ``make formal`` and ``make mutants``. The other items are unmet targets,
 steps of the release flow that have not been run or have not closed, and
 weaknesses found by reasoning or by the checks.

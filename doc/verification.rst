@@ -460,7 +460,7 @@ The register and RAS tests are given in the following table.
        (a later read is row R1 without a snoop), a double-bit tag turns the
        hit into a memory read, and a double-bit data word is read poisoned.
        The block is reset after each SF or tag double-bit case.
-     - passes in the second simulator
+     - passes
    * - reg_capture_hold
      - A MEM_READ capture holds the first error through a second event and
        writes of the other status bits and of the counter, and is loaded
