@@ -69,6 +69,11 @@ ifeq ($(DESIGN_NAME),lhn_cfg_ras)
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The data array's reset net spans its macro banks and is buffered as a tree
+ifeq ($(DESIGN_NAME),lhn_slc_data)
+export PRE_FLOORPLAN_TCL   = $(repo_root)/syn/fanout_limit.tcl
+endif
+
 # The fabric's 22,050 ports outnumber the 10,220 places of every second track
 # of M4 and M5 on its edge, so they take every track of M4 and M6 at the sides
 # and of M5 and M7 at the top and bottom
