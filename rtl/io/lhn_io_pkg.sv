@@ -28,6 +28,13 @@ package lhn_io_pkg;
     logic [IO_LINE_COUNT_WIDTH-1:0] lines;
   } lhn_io_burst_t;
 
+  // The fields of a read burst that the splitter uses
+  typedef struct packed {
+    logic                           bad;
+    logic [LINE_ADDR_WIDTH-1:0]     first_line;
+    logic [IO_LINE_COUNT_WIDTH-1:0] lines;
+  } lhn_io_split_t;
+
   // ---------------------------------------------------------------------------
   // Burst checks and line ranges
   // ---------------------------------------------------------------------------

@@ -57,7 +57,8 @@ module lhn_io_read
   lhn_io_burst_t                           ar_burst;
 
   // Splitter
-  lhn_io_burst_t                           split_burst;
+  lhn_io_split_t                           split_in;
+  lhn_io_split_t                           split_burst;
   logic                                    split_valid;
   logic          [IO_LINE_COUNT_WIDTH-1:0] split_line_q;
   logic                                    split_alloc;
@@ -135,15 +136,19 @@ module lhn_io_read
 
   // One line slot per cycle, in address order, for the oldest burst not yet split
   // The splitter and the R engine each take bursts in acceptance order, so
-  // each has its own RAM queue of descriptors
+  // each has its own queue of descriptors. The splitter's holds only the
+  // fields it reads, because a RAM column that is never read is removed by
+  // synthesis and the netlist then lacks a macro of the RTL.
+  assign split_in = '{bad: ar_burst.bad, first_line: ar_burst.first_line, lines: ar_burst.lines};
+
   lhn_io_desc_queue #(
-      .WIDTH($bits(lhn_io_burst_t)),
+      .WIDTH($bits(lhn_io_split_t)),
       .DEPTH(TableDepth)
   ) u_split_desc (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (ar_take),
-      .in_data  (ar_burst),
+      .in_data  (split_in),
       .out_valid(split_valid),
       .out_data (split_burst),
       .out_ready(split_last)
@@ -185,8 +190,7 @@ module lhn_io_read
   // ---------------------------------------------------------------------------
 
   assign dat_slot = dat.txn_id[IO_SLOT_WIDTH-1:0];
-  assign unused_read = ^{dat, split_burst, io_hn_ar.lock, io_hn_ar.cache, io_hn_ar.prot,
-                         io_hn_ar.qos};
+  assign unused_read = ^{dat, io_hn_ar.lock, io_hn_ar.cache, io_hn_ar.prot, io_hn_ar.qos};
 
   always_ff @(posedge clk) begin
     if (split_alloc) begin
