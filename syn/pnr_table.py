@@ -5,9 +5,10 @@
 # -----------------------------------------------------------------------------
 
 """Reads the layout reports of the given units under build/pnr and prints
-their figures as an RST table, or writes it into syn/README.rst with
---update. Exits with 1 when a report, a section or a value is missing, or
-when a unit fails its targets."""
+their figures as an RST table, or writes their rows into the table of
+syn/README.rst with --update, where the rows of other units stay. Exits with
+1 when a report, a section or a value is missing, or when a unit fails its
+targets."""
 
 import argparse
 import pathlib
@@ -130,13 +131,33 @@ def table(rows):
     return "\n".join(lines)
 
 
-def update_readme(text):
+def readme_rows(table_text):
+    """Rows of the table in the README, as lists of cells, split at the rule's columns."""
+    lines = [line for line in table_text.splitlines() if line.strip()]
+    rules = [index for index, line in enumerate(lines) if re.fullmatch(r"[= ]+", line)]
+    if len(rules) < 3:
+        return []
+    spans = [match.span() for match in re.finditer(r"=+", lines[rules[0]])]
+    rows = []
+    for line in lines[rules[1] + 1:rules[2]]:
+        cells = [line[start:end if index < len(spans) - 1 else None].strip()
+                 for index, (start, end) in enumerate(spans)]
+        rows.append(cells)
+    return rows
+
+
+def update_readme(rows):
+    """Replaces the rows of the units run and keeps the rows of every other unit."""
     readme = README.read_text()
-    pattern = re.compile(rf"({re.escape(TABLE_START)}\n).*?(\n{re.escape(TABLE_END)})", re.DOTALL)
-    if not pattern.search(readme):
+    pattern = re.compile(rf"({re.escape(TABLE_START)}\n)(.*?)(\n{re.escape(TABLE_END)})", re.DOTALL)
+    match = pattern.search(readme)
+    if not match:
         raise Missing(f"no table markers in {README.relative_to(ROOT)}")
-    README.write_text(pattern.sub(lambda match: match.group(1) + "\n" + text + "\n" + match.group(2),
-                                  readme))
+    merged = {row[0]: row for row in readme_rows(match.group(2))}
+    merged.update({row[0]: row for row in rows})
+    text = table(list(merged.values()))
+    README.write_text(readme[:match.start()] + match.group(1) + "\n" + text + "\n" + match.group(3)
+                      + readme[match.end():])
 
 
 def main():
@@ -164,7 +185,7 @@ def main():
     print(text)
     if args.update:
         try:
-            update_readme(text)
+            update_readme(rows)
         except Missing as error:
             print(f"FAILED, {error}", file=sys.stderr)
             status = 1
