@@ -51,29 +51,37 @@ each.
        straight from a flop was not tried, because it moves the tracker's
        skid logic.
    * - 2
-     - The tracker does not route
-     - ``make pnr TOP=lhn_tracker`` ended with 1,988 router DRC violations
-       with the macro placer's placement of 29 register files, and with 871
-       with a 6 um halo. With the retry queues folded into 17 register
-       files in two columns at the core edges, global routing left 70.5 ps
-       of setup slack at WC and detailed routing 1,528 violations before
-       its fifth pass, when it was stopped. Of the 2,383 after its fourth
-       pass, 1,257 are fixed-shape spacing on M4 at the pin edge of the
-       right column (R0), where the pins sit at another offset to the
-       tracks than in the left column (MY), which has 3. Measured on the
-       RTL of commit f2ad77b.
+     - The tracker has no routed layout yet
+     - ``make pnr TOP=lhn_tracker`` ended with 1,988 router DRC violations with
+       the macro placer's placement of 29 register files, and with 871 with a 6
+       um halo. With the retry queues folded into 17 register files in two
+       columns at the core edges, detailed routing left 1,528 violations before
+       its fifth pass, when it was stopped. Of the 2,383 after its fourth pass,
+       1,257 were fixed-shape spacing on M4 at the pin edge of the right column
+       (R0), whose pin stubs were crossed by an M3 and an M5 track, against 3
+       at the left column (MY). Those runs were of the RTL of commit f2ad77b.
+       The right column now keeps its pin edge 16 nm off the period of both
+       track grids, and a run from the RTL of commit 10c7470 reached detailed
+       routing with an estimated setup slack of 3.8 ps at WC, but had not
+       finished when this list was written.
    * - 3
-     - Three units have no routed layout, the I/O port no proof, and the
-       SLC data array misses the clock after layout
-     - ``lhn_pipe`` and ``lhn_fabric`` have not been laid out, beside the
-       tracker (issue 2). ``lhn_slc_data`` routes with no violation and is
-       proved, but misses 480 MHz by 2,925 ps at WC and 713 ps at BC, worst
-       on the recovery of ``rst_n`` at its FIFO pointers, after one run.
-       The routed I/O port meets timing with no router violation, but its
-       proof ends without an answer, because synthesis drops an unread
-       64x64 macro of the splitter's descriptor queue that the RTL
-       reference keeps. Every unit was laid out from the RTL of commit
-       f2ad77b, before the RAS, range walk and link queue changes.
+     - The pipeline misses WC setup by 1.2 ps after layout, the fabric has no
+       routed layout, the I/O port no proof, and the SLC data array misses
+       the clock after layout
+     - ``lhn_pipe`` (RTL of commit 10c7470) routes with no router violation,
+       but its output ``pipe_trk_cam_line[33]`` misses by 1.2 ps at WC (issue
+       19), and its proof ran out of its 1,800 s budget (issue 20). It was laid
+       out once. ``lhn_fabric`` stopped at pin placement in its first run, and
+       a second run with its ports on four layers placed every port but had not
+       finished when this list was written. The splitter's descriptor queue of
+       the I/O port now holds only the fields it reads (commit 673c243), and
+       its synthesized netlist has the same macros as the reference, but that
+       proof also ran out of its budget, and the routed I/O port was not run
+       again. ``lhn_slc_data`` misses 480 MHz by 2,925 ps at WC and 713 ps at
+       BC, worst on the recovery of ``rst_n`` at its FIFO pointers, after one
+       run on the RTL of commit f2ad77b. A fanout limit for its nets is set but
+       was not run. The other six units were not laid out on the present RTL,
+       and their figures are of commit f2ad77b.
    * - 4
      - ``.ci/run`` misses its 30-minute limit on 2 cores
      - The last complete run before this release's changes, on 8 cores,
@@ -222,3 +230,25 @@ each.
      - A back-invalidation or CLEAN_INV is kept open while a copy of its
        snoop may still arrive. An I/O read of the line in that window
        could be flagged falsely. Found by reasoning, not seen in a run.
+   * - 19
+     - The port budgets of a unit's layout are counted from the clock port,
+       not from the clock at the unit's flops
+     - Laid out alone, a unit charges its own clock tree to its port paths.
+       In the pipeline the clock reaches the flops up to 729 ps after the
+       port at WC, so a register-to-output path keeps 0.70 of the period
+       less that delay, and an input, whose minimum delay is 0.05 of the
+       period, needs hold buffers to reach a flop whose clock comes later
+       (a chain on ``rst_n`` in the pipeline). The tracker took 14,592 hold
+       buffers at 9,495 endpoints, which were not sorted by path. In the
+       full top, the sending and receiving flops of a port path share one
+       balanced tree, so the layout of a unit is pessimistic on setup at
+       outputs and on hold at inputs. A latency for the port budgets was
+       not set, because its value is not known before the clock tree is
+       built.
+   * - 20
+     - Proofs of the larger units end without an answer on a loaded machine
+     - The proofs of the routed pipeline and of the synthesized I/O port
+       reached the 1,800 s wall budget of ``EQ_BUDGET_S`` at a load average
+       near 30 on 8 cores. Earlier runs of the I/O port ended at once on
+       the unmatched macro. A longer budget or a quieter machine was not
+       tried.
