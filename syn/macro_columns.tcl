@@ -18,17 +18,26 @@ set dbu [$block getDefUnits]
 set core [$block getCoreArea]
 
 # y on a multiple of 2.16 um puts every pin on an M4 track (pitch 0.048 um) and
-# the macro on a row boundary (0.270 um). x is kept on a 0.432 um grid.
+# the macro on a row boundary (0.270 um).
 set y_grid [expr {round(2.160 * $dbu)}]
-set x_grid [expr {round(0.432 * $dbu)}]
 set gap [expr {round([lindex $::env(MACRO_COLUMN_GAP) 0] * $dbu)}]
 
-proc grid_up {value grid} {
-  expr {(($value + $grid - 1) / $grid) * $grid}
+# The pin edge is set in x against the M3 and M5 tracks (pitches 0.036 and
+# 0.048 um, common period 0.144 um). On the left, an edge 8 nm past the period
+# has the next M5 track 4 nm outside the macro and none across the 24 nm pin
+# stubs. On the right, an edge 16 nm past the period keeps both grids off the
+# stubs as well. An edge on the period, with an M3 and an M5 track across
+# every stub, had most of the M4 spacing violations of the early passes.
+set x_grid [expr {round(0.144 * $dbu)}]
+set left_edge_offset [expr {round(0.008 * $dbu)}]
+set right_edge_offset [expr {round(0.016 * $dbu)}]
+
+proc grid_up {value grid {offset 0}} {
+  expr {(($value - $offset + $grid - 1) / $grid) * $grid + $offset}
 }
 
-proc grid_down {value grid} {
-  expr {($value / $grid) * $grid}
+proc grid_down {value grid {offset 0}} {
+  expr {(($value - $offset) / $grid) * $grid + $offset}
 }
 
 # -----------------------------------------------------------------------------
@@ -65,14 +74,17 @@ foreach entry $macros {
 
 proc stack {macros side} {
   upvar core core y_grid y_grid x_grid x_grid gap gap
+  upvar left_edge_offset left_edge_offset right_edge_offset right_edge_offset
   set y [grid_up [expr {[$core yMin] + $gap}] $y_grid]
   foreach inst $macros {
     set master [$inst getMaster]
+    set width [$master getWidth]
     if {$side eq "left"} {
-      set x [grid_up [expr {[$core xMin] + $gap}] $x_grid]
+      set edge [grid_up [expr {[$core xMin] + $gap + $width}] $x_grid $left_edge_offset]
+      set x [expr {$edge - $width}]
       set orient MY
     } else {
-      set x [grid_down [expr {[$core xMax] - $gap - [$master getWidth]}] $x_grid]
+      set x [grid_down [expr {[$core xMax] - $gap - $width}] $x_grid $right_edge_offset]
       set orient R0
     }
     if {$y + [$master getHeight] > [$core yMax]} {
