@@ -51,18 +51,17 @@ each.
        straight from a flop was not tried, because it moves the tracker's
        skid logic.
    * - 2
-     - The tracker has no routed layout yet
-     - ``make pnr TOP=lhn_tracker`` ended with 1,988 router DRC violations with
-       the macro placer's placement of 29 register files, and with 871 with a 6
-       um halo. With the retry queues folded into 17 register files in two
-       columns at the core edges, detailed routing left 1,528 violations before
-       its fifth pass, when it was stopped. Of the 2,383 after its fourth pass,
-       1,257 were fixed-shape spacing on M4 at the pin edge of the right column
-       (R0), whose pin stubs were crossed by an M3 and an M5 track, against 3
-       at the left column (MY). Those runs were of the RTL of commit f2ad77b.
-       The right column now keeps its pin edge 16 nm off the period of both
-       track grids, and a run from the RTL of commit 10c7470 reached detailed
-       routing with an estimated setup slack of 3.8 ps at WC, but had not
+     - The tracker misses WC setup by 3.2 ps after layout, and has no
+       sign-off figures or proof yet
+     - Earlier runs on the RTL of commit f2ad77b ended with 1,988 router
+       violations with the macro placer's placement of 29 register files, and
+       with 1,528 with 17 register files in two columns at the core edges, when
+       detailed routing was stopped before its fifth pass. With the right
+       column's pin edge moved off the M3 and M5 tracks, ``make pnr
+       TOP=lhn_tracker`` on the RTL of commit 10c7470 routed with no violation
+       after eight passes. The flow's final report gave -3.24 ps of setup
+       slack at WC, on the input ``da_trk_buf_wr_valid``, whose path holds 30
+       hold buffers (issue 19). Its sign-off timing and proof had not
        finished when this list was written.
    * - 3
      - The pipeline misses WC setup by 1.2 ps after layout, the fabric has no
