@@ -52,7 +52,7 @@ each.
        skid logic.
    * - 2
      - The tracker misses WC setup by 3.2 ps after layout, and has no
-       sign-off figures or proof yet
+       proof yet
      - Earlier runs on the RTL of commit f2ad77b ended with 1,988 router
        violations with the macro placer's placement of 29 register files, and
        with 1,528 with 17 register files in two columns at the core edges, when
@@ -61,8 +61,9 @@ each.
        TOP=lhn_tracker`` on the RTL of commit 10c7470 routed with no violation
        after eight passes. The flow's final report gave -3.24 ps of setup
        slack at WC, on the input ``da_trk_buf_wr_valid``, whose path holds 30
-       hold buffers (issue 19). Its sign-off timing and proof had not
-       finished when this list was written.
+       hold buffers (issue 19). Sign-off timing gave the same -3.2 ps, with
+       hold met at both corners, setup met at BC and no unrouted net. Its
+       proof had not finished when this list was written.
    * - 3
      - The pipeline misses WC setup by 1.2 ps after layout, the fabric has no
        routed layout, the I/O port no proof, and the SLC data array misses
