@@ -279,6 +279,15 @@ has been filled, which obligation 6 bounds. Chain order is therefore
 first-arrival order and no request is retried twice. Each FIFO holds 17 x
 64 port numbers, the most that can be outstanding, in RAM.
 
+A request without the resend flag is held in the request stage, neither
+accepted nor retried, while 16 or more chain heads wait for their lookup. The
+pipeline takes one pass per cycle, so such a request would not be looked up
+sooner, and an entry taken early only brings its class closer to retry. A
+class in retry costs a RETRY, a CRD_GRANT and a resend per request, and it
+stays in retry for as long as newcomers arrive before its FIFO drains. The
+held request keeps its port's request slot, and the heads drain without any
+new request, so the hold always ends.
+
 Slice pipeline
 --------------
 

@@ -82,6 +82,9 @@ module lhn_trk_alloc
 
   localparam logic [NUM_ENTRIES-1:0] MaintPool = pool_mask(MAINT_FIRST, MAINT_ENTRIES);
 
+  // Chain heads waiting for their lookup at which newcomers are held
+  localparam int unsigned BacklogLimit = 16;
+
   typedef enum logic [2:0] {
     LINK_NONE    = 3'd0,
     LINK_BINV    = 3'd1,
@@ -116,6 +119,9 @@ module lhn_trk_alloc
   logic             [    NUM_ENTRIES-1:0] is_reserved;
   logic             [    NUM_ENTRIES-1:0] is_linked;
   logic             [    NUM_ENTRIES-1:0] is_active;
+  logic             [    NUM_ENTRIES-1:0] is_waiting;
+  logic             [      ENTRY_WIDTH:0] waiting_count;
+  logic                                   backlog_full_q;
   logic             [    NUM_ENTRIES-1:0] is_releasing;
   logic             [    NUM_ENTRIES-1:0] free_general;
   logic             [    NUM_ENTRIES-1:0] free_evict;
@@ -137,6 +143,7 @@ module lhn_trk_alloc
   logic             [    NUM_ENTRIES-1:0] reserved_match;
 
   logic                                   a1_newcomer;
+  logic                                   a1_hold;
   logic                                   a1_accept;
   logic                                   a1_retry;
   logic                                   a1_resend_hit;
@@ -176,6 +183,30 @@ module lhn_trk_alloc
                               (entry_view[index].phase == PHASE_RESERVED) ||
                               (entry_view[index].phase == PHASE_PARKED));
       is_active[index] = entry_view[index].looked_up || (entry_view[index].phase == PHASE_PASS);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup backlog
+  // ---------------------------------------------------------------------------
+
+  // A newcomer is held, neither taken nor retried, while 16 heads wait for
+  // their lookup. Taking it would not start its lookup sooner, and a tracker
+  // filled this way enters retry, which costs a RETRY, a CRD_GRANT and a resend
+  // per request for as long as newcomers arrive before the retry FIFO drains.
+  always_comb begin
+    waiting_count = '0;
+    for (int index = 0; index < NUM_ENTRIES; index++) begin
+      is_waiting[index] = entry_view[index].head && (entry_view[index].phase == PHASE_LOOKUP);
+      waiting_count     = waiting_count + (ENTRY_WIDTH + 1)'(is_waiting[index]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      backlog_full_q <= 1'b0;
+    end else begin
+      backlog_full_q <= waiting_count >= (ENTRY_WIDTH + 1)'(BacklogLimit);
     end
   end
 
@@ -219,14 +250,15 @@ module lhn_trk_alloc
     a1_req.txn_id      = a1_msg.req.txn_id;
   end
 
-  assign a1_class    = class_of(a1_msg.req.opcode);
-  assign a1_newcomer = !a1_msg.req.resend;
+  assign a1_class     = class_of(a1_msg.req.opcode);
+  assign a1_newcomer  = !a1_msg.req.resend;
+  assign a1_hold      = a1_newcomer && backlog_full_q;
 
   assign pick_request = (a1_class == CLASS_EVICT) ? pick_evict : pick_general;
 
   // A newcomer waits behind every retried request of its class, granted or not
-  assign a1_accept = a1_newcomer && !retry_waiting[a1_class] && (|pick_request);
-  assign a1_retry  = a1_newcomer && !a1_accept;
+  assign a1_accept    = a1_newcomer && !a1_hold && !retry_waiting[a1_class] && (|pick_request);
+  assign a1_retry     = a1_newcomer && !a1_hold && !a1_accept;
 
   always_comb begin
     for (int index = 0; index < NUM_ENTRIES; index++) begin
@@ -454,7 +486,7 @@ module lhn_trk_alloc
 
   // A parked resend needs no CAM but shares the take bus with a back-invalidation
   always_comb begin
-    a1_done = a1_valid;
+    a1_done = a1_valid && !a1_hold;
     if (a1_needs_link && (link_source != LINK_REQUEST)) begin
       a1_done = 1'b0;
     end
