@@ -18,7 +18,9 @@ maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators except the two
 swept seeds rand_io_mix_s1001 and rand_reset_s1001 and rand_maint_s12
 (issues 16 and 17), which are marked ``known``. The design passes ``make lint``, ``make elab``,
-``make formal`` and ``make mutants``. The other items are unmet targets,
+``make formal`` and ``make mutants``. The request hold of commit e2767db was
+checked only by the runs listed in the verification plan (seed runs of the
+targets), not by a whole run of these targets. The other items are unmet targets,
 steps of the release flow that have not been run or have not closed, and
 weaknesses found by reasoning or by the checks.
 
@@ -39,7 +41,9 @@ each.
    * - 1
      - The full top misses 480 MHz at the slow corner by 18.9 ps
      - Measured once by ``make synth`` on the RTL of commit a4909a0, whose
-       logic the RTL as shipped keeps (estimate after buffering, 2,014,665 cells, 2,564,533 um2).
+       logic the RTL as shipped keeps except for the request hold of commit
+       e2767db, which was not synthesized (estimate after buffering,
+       2,014,665 cells, 2,564,533 um2).
        The worst path runs from the pipeline's init flag to the slice's REQ
        ready (-18.9 ps, 2 logic levels, set by the budget at the slice
        border), and the next from the maintenance walk's first line to its
@@ -156,13 +160,19 @@ each.
      - The registered fabric outputs added one cycle. It measured 8 cycles
        port to port.
    * - 12
-     - bw_slc_hit has little margin on its 3.2 beats per cycle for some
-       seeds
-     - It measured 3.38 with its listed seed and 3.26 with seed 7, run once
-       in the second simulator. Delaying the init flag by one cycle moved
-       the listed seed from 3.95 to 3.38 and left seed 7 unchanged, which
-       points to the phase of the traffic against the pipeline's
-       free-running victim LFSR. That cause was not confirmed.
+     - A slice whose tracker enters retry can stay in retry at about 0.4
+       DAT out beats per cycle
+     - In retry every request of the class costs a RETRY, a CRD_GRANT and
+       a resend, so the slice's RSP out carries about five messages and its
+       REQ in four per line read and evicted, and the class leaves retry
+       only when its new requests leave a gap long enough for the retry
+       FIFO to drain. bw_slc_hit entered retry at its start, and on seeds 7
+       and 203 one slice stayed in it for the whole window (3.26 and 3.38
+       beats per cycle). The request stage now holds new requests while 16
+       heads wait for their lookup, which keeps bw_slc_hit out of retry on
+       every seed run, but traffic that fills the tracker with memory reads
+       or snoops can still enter retry and stay there. Found by counting in
+       a copy of the testbench, and measured in bw_slc_hit only.
    * - 13
      - Three cover points of the test plan are not reached
      - c_request_all_slices (the requester port checker's cover) is aimed

@@ -678,11 +678,101 @@ section 14.
 =============  ===========================================  ==============  =======
 Test           Target                                       Make target     Status
 =============  ===========================================  ==============  =======
-lat_slc_hit    SLC-hit read, at most 18 cycles              ``make test``   planned
-lat_forward    Forward, at most 8 cycles port to port       ``make test``   planned
-bw_slc_hit     At least 3.2 DAT out beats per cycle         ``make test``   planned
+lat_slc_hit    SLC-hit read, at most 18 cycles              ``make test``   passes
+lat_forward    Forward, at most 8 cycles port to port       ``make test``   passes
+bw_slc_hit     At least 3.2 DAT out beats per cycle         ``make test``   passes
 fair_one_line  First-arrival order, one retry at most       ``make test``   planned
 =============  ===========================================  ==============  =======
+
+Seed runs of the targets
+------------------------
+
+bw_slc_hit, lat_slc_hit and lat_forward were run on seeds 1 to 19 and 203 (the
+seed of their test list line) with the test runner of ``make test``
+(``dv/run_tests.sh``), one run per seed and simulator, two runs at a time. The
+machine was shared with other work at a load average of 30 to 60, so a run of
+bw_slc_hit took from under a minute to 8 minutes, and not every planned run
+was made. Before is the RTL of commit 10c7470. After is the RTL of commit
+e2767db, which holds new requests in the tracker's request stage while 16
+chain heads wait for their lookup (Lisburn-HN Microarchitecture, retry and
+credit grants). The runs made are given in DAT out beats per cycle in the
+following table, where a dash marks a run that was not made. Every run made
+passed. The RTL before the change was not built in Verilator.
+
+====  ========================  ================  =======================
+Seed  Before, second simulator  After, Verilator  After, second simulator
+====  ========================  ================  =======================
+1     4.00                      4.00              4.00
+2     3.36                      4.00              4.00
+3     --                        4.00              4.00
+4     --                        4.00              4.00
+5     --                        4.00              4.00
+6     --                        4.00              4.00
+7     3.26                      4.00              4.00
+8     --                        4.00              4.00
+9     --                        4.00              4.00
+10    --                        4.00              4.00
+11    --                        4.00              4.00
+12    --                        4.00              4.00
+13    --                        4.00              4.00
+14    --                        4.00              4.00
+15    --                        4.00              4.00
+16    --                        4.00              4.00
+17    --                        4.00              4.00
+18    --                        4.00              4.00
+19    --                        4.00              4.00
+203   3.38                      4.00              4.00
+====  ========================  ================  =======================
+
+Before the change the runs made in the second simulator measured 3.26 to 4.00
+(median 3.37, seeds 1 and 2, 7 and 203). After it, every run measured 4.00 in
+Verilator (seeds 1 to 19 and 203) and 4.00 in the second simulator (seeds 1 to
+19 and 203), so the minimum, median and maximum are all 4.00.
+
+The spread before the change was traced with a copy of the testbench that
+counted, per slice and in the second simulator only, the DAT out beats, the
+pipeline passes and their replays, the REQ messages taken and refused, and
+the tracker's entries in each phase. The copy is not kept. With seeds 7 and
+203, three slices sent a beat and took one pass and one REQ message in every
+cycle of the window. The fourth, slice 3 in both runs, sent 0.38 beats per
+cycle. Both of its retry FIFOs were non-empty in almost every cycle, so every
+new request was retried, and the slice sent a RETRY and a CRD_GRANT and took
+a resend for each request, while 44 of its 64 entries were free on average.
+Its classes had entered retry at the start of the traffic, when each
+requester issued its first 16 reads at once and each slice received about 64
+reads for 50 general entries. With seed 1 every slice left retry and the run
+measured 4.00. No SF victim was chosen in any of these runs, because every
+line of the test has an SF set of its own, so the pipeline's victim LFSR plays
+no part. Lookups replayed for lack of data array space were under 1% of the
+passes of every slice, and no slice's DAT out was held by the fabric.
+
+After the change no run in the table retried a request, as counted by the
+reference model.
+
+lat_slc_hit and lat_forward were run after the change only, lat_slc_hit on
+seeds 1 to 17 and 203 in Verilator and 1 to 19 and 203 in the second
+simulator, and lat_forward on seeds 1 to 16 and 203 in Verilator and 1 to 18
+and 203 in the second simulator. The worst figure of each over those seeds is given in the following table. Each
+run passed.
+
+===========  =============================  =========  ====================  =======================
+Test         Figure                         Limit      Worst, Verilator      Worst, second simulator
+===========  =============================  =========  ====================  =======================
+lat_slc_hit  First beat after acceptance    18 cycles  17 cycles (18 seeds)  17 cycles (20 seeds)
+lat_forward  Port to port beyond the owner  8 cycles   8 cycles (17 seeds)   8 cycles (19 seeds)
+lat_forward  Whole read less the owner      26 cycles  24 cycles (17 seeds)  24 cycles (19 seeds)
+===========  =============================  =========  ====================  =======================
+
+After the change, smoke_read, dt_reads, dr2_fair_background, rand_coherence,
+rand_same_set, rand_tracker_full, fair_one_line and fair_one_line_atomic passed
+in both simulators on their listed seeds. The tracker and trkpipe unit tests
+passed in the second simulator and were not run in Verilator. The four formal
+jobs that read the request stage (lhn_trk_chain, lhn_trk_chain_claim,
+lhn_trk_life and lhn_trk_link) passed. The first run of rand_tracker_full in
+the second simulator reached the 900 s limit after 45 s of CPU time on the
+loaded machine, and it passed when run again with a limit of 2,700 s. The rest
+of ``make test``, ``make coverage`` and ``make mutants`` were not run on this
+RTL.
 
 ============
 Cover points

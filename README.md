@@ -72,22 +72,26 @@ The tools that run each step, and their versions, are listed in
 
 The targets are the specification's. The figures below were measured by the
 named top-level tests of `make test`, and each was the same in both
-simulators. Timing was measured by `make synth` on the full top at the slow
-corner of the reference flow. Open items are in
-[doc/known_issues.rst](doc/known_issues.rst).
+simulators. The latency rows give the worst figure over the seeds named and
+the throughput row the minimum, median and maximum, run in both simulators
+on the RTL of commit e2767db. The figures of each seed are in the Lisburn-HN
+Verification Plan (seed runs of the targets). Timing was measured by `make
+synth` on the full top at the slow corner of the reference flow. Open items
+are in [doc/known_issues.rst](doc/known_issues.rst).
 
 | Target                                          | Limit        | Measured                | Measured by   |
 |-------------------------------------------------|--------------|-------------------------|---------------|
-| SLC-hit read, first beat after acceptance       | 18 cycles    | 17 cycles               | lat_slc_hit   |
-| Forward, port to port beyond the owner's time   | 8 cycles     | 8 cycles                | lat_forward   |
-| Forward, whole read less the owner's time       | 26 cycles    | 24 cycles               | lat_forward   |
-| Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 3.38                    | bw_slc_hit    |
+| SLC-hit read, first beat after acceptance       | 18 cycles    | 17 cycles               | lat_slc_hit, seeds 1 to 17 and 203 |
+| Forward, port to port beyond the owner's time   | 8 cycles     | 8 cycles                | lat_forward, seeds 1 to 16 and 203 |
+| Forward, whole read less the owner's time       | 26 cycles    | 24 cycles               | lat_forward, seeds 1 to 16 and 203 |
+| Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 4.00 min, median and max | bw_slc_hit, seeds 1 to 19 and 203 |
 | 16 RD_UNIQUE to one line, order and retries     | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line |
 | 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line_atomic |
 | Clock at the slow corner                        | 480 MHz (2,083 ps) | missed by 18.9 ps | make synth    |
 
-The clock figure is of the RTL of commit a4909a0, whose logic the RTL as
-shipped keeps, in one run. Two
+The clock figure is of the RTL of commit a4909a0, in one run. The RTL as
+shipped keeps its logic except for the tracker's request hold of commit
+e2767db, which was not synthesized. Two
 runs of an earlier RTL (commit cf551d6) met the clock by 3.5 ps. The
 synthesis figures of the full top (2,014,665 cells, 2,564,533 um2) are given
 with their paths in [syn/README.rst](syn/README.rst), and the layout of each
