@@ -168,7 +168,8 @@ each.
        only when its new requests leave a gap long enough for the retry
        FIFO to drain. bw_slc_hit entered retry at its start, and on seeds 7
        and 203 one slice stayed in it for the whole window (3.26 and 3.38
-       beats per cycle). The request stage now holds new requests while 16
+       beats per cycle). Seeds 5 and 11 measured 2.79 and 2.76 and were not
+       traced. The request stage now holds new requests while 16
        heads wait for their lookup, which keeps bw_slc_hit out of retry on
        every seed run, but traffic that fills the tracker with memory reads
        or snoops can still enter retry and stay there. Found by counting in

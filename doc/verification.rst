@@ -696,23 +696,24 @@ was made. Before is the RTL of commit 10c7470. After is the RTL of commit
 e2767db, which holds new requests in the tracker's request stage while 16
 chain heads wait for their lookup (Lisburn-HN Microarchitecture, retry and
 credit grants). The runs made are given in DAT out beats per cycle in the
-following table, where a dash marks a run that was not made. Every run made
-passed. The RTL before the change was not built in Verilator.
+following table, where a dash marks a run that was not made or was stopped
+before its end. Before the change seeds 5 and 11 failed the target. Every
+other run passed. The RTL before the change was not built in Verilator.
 
 ====  ========================  ================  =======================
 Seed  Before, second simulator  After, Verilator  After, second simulator
 ====  ========================  ================  =======================
 1     4.00                      4.00              4.00
 2     3.36                      4.00              4.00
-3     --                        4.00              4.00
-4     --                        4.00              4.00
-5     --                        4.00              4.00
-6     --                        4.00              4.00
+3     3.86                      4.00              4.00
+4     3.98                      4.00              4.00
+5     FAIL 2.79                 4.00              4.00
+6     3.57                      4.00              4.00
 7     3.26                      4.00              4.00
-8     --                        4.00              4.00
-9     --                        4.00              4.00
+8     3.25                      4.00              4.00
+9     3.38                      4.00              4.00
 10    --                        4.00              4.00
-11    --                        4.00              4.00
+11    FAIL 2.76                 4.00              4.00
 12    --                        4.00              4.00
 13    --                        4.00              4.00
 14    --                        4.00              4.00
@@ -724,10 +725,10 @@ Seed  Before, second simulator  After, Verilator  After, second simulator
 203   3.38                      4.00              4.00
 ====  ========================  ================  =======================
 
-Before the change the runs made in the second simulator measured 3.26 to 4.00
-(median 3.37, seeds 1 and 2, 7 and 203). After it, every run measured 4.00 in
-Verilator (seeds 1 to 19 and 203) and 4.00 in the second simulator (seeds 1 to
-19 and 203), so the minimum, median and maximum are all 4.00.
+Before the change the runs made in the second simulator measured 2.76 to 4.00
+(median 3.38, seeds 1 to 9, 11 and 203). After it, every run measured 4.00
+in Verilator (seeds 1 to 19 and 203) and 4.00 in the second simulator (seeds 1
+to 19 and 203), so the minimum, median and maximum are all 4.00.
 
 The spread before the change was traced with a copy of the testbench that
 counted, per slice and in the second simulator only, the DAT out beats, the
@@ -750,17 +751,17 @@ After the change no run in the table retried a request, as counted by the
 reference model.
 
 lat_slc_hit and lat_forward were run after the change only, lat_slc_hit on
-seeds 1 to 17 and 203 in Verilator and 1 to 19 and 203 in the second
-simulator, and lat_forward on seeds 1 to 16 and 203 in Verilator and 1 to 18
-and 203 in the second simulator. The worst figure of each over those seeds is given in the following table. Each
-run passed.
+seeds 1 to 19 and 203 in Verilator and 1 to 19 and 203 in the second
+simulator, and lat_forward on seeds 1 to 19 and 203 in Verilator and 1 to 19
+and 203 in the second simulator. The worst figure of each over those seeds is
+given in the following table. Each run passed.
 
 ===========  =============================  =========  ====================  =======================
 Test         Figure                         Limit      Worst, Verilator      Worst, second simulator
 ===========  =============================  =========  ====================  =======================
-lat_slc_hit  First beat after acceptance    18 cycles  17 cycles (18 seeds)  17 cycles (20 seeds)
-lat_forward  Port to port beyond the owner  8 cycles   8 cycles (17 seeds)   8 cycles (19 seeds)
-lat_forward  Whole read less the owner      26 cycles  24 cycles (17 seeds)  24 cycles (19 seeds)
+lat_slc_hit  First beat after acceptance    18 cycles  17 cycles (20 seeds)  17 cycles (20 seeds)
+lat_forward  Port to port beyond the owner  8 cycles   8 cycles (20 seeds)   8 cycles (20 seeds)
+lat_forward  Whole read less the owner      26 cycles  24 cycles (20 seeds)  24 cycles (20 seeds)
 ===========  =============================  =========  ====================  =======================
 
 After the change, smoke_read, dt_reads, dr2_fair_background, rand_coherence,

@@ -81,9 +81,9 @@ are in [doc/known_issues.rst](doc/known_issues.rst).
 
 | Target                                          | Limit        | Measured                | Measured by   |
 |-------------------------------------------------|--------------|-------------------------|---------------|
-| SLC-hit read, first beat after acceptance       | 18 cycles    | 17 cycles               | lat_slc_hit, seeds 1 to 17 and 203 |
-| Forward, port to port beyond the owner's time   | 8 cycles     | 8 cycles                | lat_forward, seeds 1 to 16 and 203 |
-| Forward, whole read less the owner's time       | 26 cycles    | 24 cycles               | lat_forward, seeds 1 to 16 and 203 |
+| SLC-hit read, first beat after acceptance       | 18 cycles    | 17 cycles               | lat_slc_hit, seeds 1 to 19 and 203 |
+| Forward, port to port beyond the owner's time   | 8 cycles     | 8 cycles                | lat_forward, seeds 1 to 19 and 203 |
+| Forward, whole read less the owner's time       | 26 cycles    | 24 cycles               | lat_forward, seeds 1 to 19 and 203 |
 | Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 4.00 min, median and max | bw_slc_hit, seeds 1 to 19 and 203 |
 | 16 RD_UNIQUE to one line, order and retries     | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line |
 | 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line_atomic |
