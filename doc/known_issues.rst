@@ -183,13 +183,20 @@ each.
      - The registered fabric outputs added one cycle. It measured 8 cycles
        port to port.
    * - 12
-     - bw_slc_hit has little margin on its 3.2 beats per cycle for some
-       seeds
-     - It measured 3.38 with its listed seed and 3.26 with seed 7, run once
-       in the second simulator. Delaying the init flag by one cycle moved
-       the listed seed from 3.95 to 3.38 and left seed 7 unchanged, which
-       points to the phase of the traffic against the pipeline's
-       free-running victim LFSR. That cause was not confirmed.
+     - A slice whose tracker enters retry can stay in retry at about 0.4
+       DAT out beats per cycle
+     - In retry every request of the class costs a RETRY, a CRD_GRANT and
+       a resend, so the slice's RSP out carries about five messages and its
+       REQ in four per line read and evicted, and the class leaves retry
+       only when its new requests leave a gap long enough for the retry
+       FIFO to drain. bw_slc_hit entered retry at its start, and on seeds 7
+       and 203 one slice stayed in it for the whole window (3.26 and 3.38
+       beats per cycle). Seeds 5 and 11 measured 2.79 and 2.76 and were not
+       traced. The request stage now holds new requests while 16
+       heads wait for their lookup, which keeps bw_slc_hit out of retry on
+       every seed run, but traffic that fills the tracker with memory reads
+       or snoops can still enter retry and stay there. Found by counting in
+       a copy of the testbench, and measured in bw_slc_hit only.
    * - 13
      - Some design review cases are seen at the ports only in part, and
        c_clean_not_held needs a requester that breaks obligation 7
