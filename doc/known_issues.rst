@@ -43,17 +43,18 @@ each.
      - Reason
    * - 1
      - The full top meets 480 MHz at the slow corner in the synthesis
-       estimate only, by 22.1 ps in the worse of two runs
-     - Measured by ``make synth`` twice on the RTL of commit 3ee3a4f
-       (estimate after buffering, 2,043,921 cells, 2,570,875 um2), with
-       22.1 ps and 22.1 ps of setup slack. The worst path in both runs runs from a flop straight to
-       the slice's event output, so its slack is set by the budget at the
-       slice border and by placement, and it had 50.1 ps in a run of an
-       earlier commit. The worst path between registers had 44.7 ps. The
-       full top has not been laid out, so no routed timing exists. The
-       slice's REQ ready now rises one cycle after the pipeline's init flag,
-       which the tracker's unit bench expects, and the range walk takes one
-       cycle more before its first hold.
+       estimate only, by 25.3 ps
+     - Measured by ``make synth`` twice on the RTL as shipped (commit
+       2649ddb, estimate after buffering, 2,067,835 cells, 2,572,894 um2),
+       with 25.3 ps of setup slack in both runs. The worst path runs from a
+       flop straight to the slice's event output, so its slack is set by the
+       budget at the slice border and by placement. The worst path between
+       registers had 34.8 ps. Slack on single paths moved by 20 to 50 ps
+       between runs of slightly different RTL, so the margin is small
+       against that spread. The full top has not been laid out, so no
+       routed timing exists. The slice's REQ ready rises one cycle after the
+       pipeline's init flag, and the range walk takes one cycle more before
+       its first hold.
    * - 2
      - The tracker misses WC setup by 3.2 ps after layout, and has no
        proof yet

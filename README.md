@@ -87,11 +87,11 @@ are in [doc/known_issues.rst](doc/known_issues.rst).
 | Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 4.00 min, median and max | bw_slc_hit, seeds 1 to 19 and 203 |
 | 16 RD_UNIQUE to one line, order and retries     | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line |
 | 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line_atomic |
-| Clock at the slow corner                        | 480 MHz (2,083 ps) | met, 22.1 ps of slack | make synth    |
+| Clock at the slow corner                        | 480 MHz (2,083 ps) | met, 25.3 ps of slack | make synth    |
 
-The clock figure is the worse of two runs on the RTL of commit 3ee3a4f, in
-the synthesis estimate after buffering. The
-synthesis figures of the full top (2,043,921 cells, 2,570,875 um2) are given
+The clock figure is of two runs on the RTL as shipped (commit 2649ddb), in
+the synthesis estimate after buffering. The full top has not been laid out.
+The synthesis figures of the full top (2,067,835 cells, 2,572,894 um2) are given
 with their paths in [syn/README.rst](syn/README.rst), and the layout of each
 unit by `make pnr` beside them.
 
