@@ -849,6 +849,16 @@ lat_forward  Port to port beyond the owner  8 cycles   8 cycles (20 seeds)   8 c
 lat_forward  Whole read less the owner      26 cycles  24 cycles (20 seeds)  24 cycles (20 seeds)
 ===========  =============================  =========  ====================  =======================
 
+On the RTL as shipped (commit 2649ddb, which adds the timing changes of
+the full top and the completion pass's lookup state to the RTL above), the
+three tests were run again in the second simulator only, with ``make test``'s
+runner beside the final CI run. lat_slc_hit measured 17 cycles and
+lat_forward 8 cycles port to port and 24 cycles whole on each of seeds 1 to
+19 and their listed seed. bw_slc_hit measured 4.00 on each of seeds 1 to 12,
+with no retry, and the runs of seeds 13 to 19 and 203 were stopped to free
+the machine for the CI run. The Verilator runs of these seeds were not made
+on this RTL. Every run made passed.
+
 After the change, smoke_read, dt_reads, dr2_fair_background, rand_coherence,
 rand_same_set, rand_tracker_full, fair_one_line and fair_one_line_atomic passed
 in both simulators on their listed seeds. The tracker and trkpipe unit tests

@@ -74,7 +74,10 @@ The targets are the specification's. The figures below were measured by the
 named top-level tests of `make test`, and each was the same in both
 simulators. The latency rows give the worst figure over the seeds named and
 the throughput row the minimum, median and maximum, run in both simulators
-on the RTL of commit e2767db. The figures of each seed are in the Lisburn-HN
+on the RTL of commit e2767db. On the RTL as shipped (commit 2649ddb) the
+second simulator gave the same figures on every seed run (seeds 1 to 19 and
+the listed seed of the latency tests, seeds 1 to 12 of bw_slc_hit), and
+`make test` gives them on the listed seeds in both simulators. The figures of each seed are in the Lisburn-HN
 Verification Plan (seed runs of the targets). Timing was measured by `make
 synth` on the full top at the slow corner of the reference flow. Open items
 are in [doc/known_issues.rst](doc/known_issues.rst).
