@@ -15,17 +15,17 @@ Present state
 
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
-top-level test of ``make test`` passed in both simulators in the last
-complete run, except the seeds rand_io_mix_s1001, rand_reset_s1001 and
-rand_maint_s12, which were then marked ``known``. Two faults of the
-reference model behind those failures have since been fixed (issue 16), and
-no test is marked ``known``. The read data that rand_io_mix_s1001 once
-returned in the second simulator came from an I/O write fault that was
-fixed before the last release (Lisburn-HN Verification Plan, seed sweep).
-The design passes ``make lint``, ``make elab``, ``make formal`` and
-``make mutants``. The other items are unmet targets, steps of the release
-flow that have not been run or have not closed, and weaknesses found by
-reasoning or by the checks.
+top-level test of ``make test`` passes in both simulators on the RTL as
+shipped, and no test is marked ``known``. The three swept seeds that failed
+before (rand_io_mix_s1001, rand_reset_s1001 and rand_maint_s12) failed on two
+faults of the reference model, which are fixed (issue 16). The read data that
+rand_io_mix_s1001 once returned in the second simulator came from an I/O
+write fault that was fixed before the last release (Lisburn-HN Verification
+Plan, seed sweep). The design passes ``make lint``, ``make elab``, ``make
+formal`` and ``make mutants``, and ``make synth`` meets the clock on the full
+top. The other items are unmet targets, steps of the release flow that have
+not been run or have not closed, and weaknesses found by reasoning or by the
+checks.
 
 ==========
 Known list
@@ -88,12 +88,17 @@ each.
        was not run. The other six units were not laid out on the present RTL,
        and their figures are of commit f2ad77b.
    * - 4
-     - ``.ci/run`` misses its 30-minute limit on 2 cores
-     - The last complete run before this release's changes, on 8 cores,
-       took 1,212 s and 5,751 s of CPU time, which gives about 48 minutes
-       on 2 cores. The suite has grown since (section 3 of the
-       verification plan gives the present run). Two rounds of build and
-       run changes were made, and the miss stands.
+     - ``.ci/run`` misses its 30-minute limit on 2 cores, and is estimated
+       at about two hours there, at CI's limit of 120 minutes
+     - A run of ``.ci/run`` on a clean clone of the RTL as shipped, on 8
+       cores with other runs beside it, took 3,062 s and 13,874 s of CPU
+       time. Of that CPU time the Verilator builds took about 4,500 s (the
+       top-level bench with coverage 2,067 s) and the second simulator's
+       runs about 7,200 s. On 2 cores that is about two hours. A 2-core run
+       of an earlier tree, pinned with ``taskset``, was stopped after 56
+       minutes of its test stage, because other work loaded the machine so
+       that its builds got about a fifth of a core. The time has not been
+       cut in this release.
    * - 5
      - The formal jobs leave out the REQ switch, the snoop multicast and the
        I/O write unit's same-ID order, and prove the tracker's line chains
@@ -224,12 +229,14 @@ each.
        at a load average of 2 to 5. Not measured again at a low load.
    * - 15
      - The seed sweep has been run on 2 seeds per random scenario in
-       Verilator and 1 in the second simulator
+       Verilator and 1 in the second simulator, on older RTL
      - ``make sweep`` asks for 20 and 5. A 20,000-cycle run took 70 to 400
        s on the loaded machine, so the rest did not fit in the time set
        for the run (Lisburn-HN Verification Plan, seed sweep). The sweep
        ran on the RTL of commit df00fcb, before the RAS, range walk, write
-       table and link queue changes.
+       table and link queue changes. A sweep of the RTL as shipped was
+       started in Verilator and stopped before any run ended, to free the
+       machine for the CI run, so none has been made on this RTL.
    * - 16
      - The reference model keeps one order of a line's waiting evictions
        where the outcomes seen cannot tell them apart
