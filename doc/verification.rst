@@ -1506,6 +1506,14 @@ the whole run.
      - 9,993 s
      - About 85 minutes on 2 cores, of which the builds take about 4,000 s
        of CPU time
+   * - RTL as shipped (commit 2649ddb), coverage in the test stage
+     - 8
+     - 3,062 s
+     - 13,874 s
+     - Run beside other work. 136 Verilator runs were ended by a stray
+       signal from that work and run again alone (136 passed), and
+       ``make coverage`` read both runs (met). Builds about 4,500 s of the
+       CPU time, second-simulator runs about 7,200 s
 
 The 2-core runs were pinned with ``taskset -c 0,1`` while other work loaded
 the remaining six cores. From the CPU time of the last 8-core run, a 2-core
