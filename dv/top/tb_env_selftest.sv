@@ -487,6 +487,23 @@ module tb_env_selftest;
                                             expected, lhn_log::last));
   endfunction
 
+  // A fresh reference home whose line is shared by ports 1 and 2, port 1
+  // having read it first and forwarded it to port 2
+  task automatic start_shared_pair(lhn_laddr_t x, lhn_line_t dx);
+    home = new();
+    lhn_log::start_capture();
+    req(1, OP_RD_SHARED, x, 1);
+    home.on_mem_read(1, 1, x, 1'b0);
+    beats_out(1, DAT_READ, 1, 'h41, CS_E, dx);
+    rsp_in(1, RSPI_COMP_ACK, 'h41);
+    req(2, OP_RD_SHARED, x, 2);
+    snoop(1, SNP_FWD_SHARED, x, 'h42, 2, 2);
+    rsp_in(1, RSPI_SNP_RESP, 'h42, CS_S, 1'b0, 1'b1);
+    beats_in(1, DAT_FWD, 'h42, dx, 2, 2, CS_S);
+    beats_out(2, DAT_FWD, 2, 'h42, CS_S, dx);
+    rsp_in(2, RSPI_COMP_ACK, 'h42);
+  endtask
+
   task automatic check_reference();
     lhn_laddr_t x;
     lhn_laddr_t y;
@@ -532,18 +549,7 @@ module tb_env_selftest;
     expect_errors("R1 with wrong data", 1);
 
     // An EVICT may be served before a later RD_UNIQUE without any trace
-    home = new();
-    lhn_log::start_capture();
-    req(1, OP_RD_SHARED, x, 1);
-    home.on_mem_read(1, 1, x, 1'b0);
-    beats_out(1, DAT_READ, 1, 'h41, CS_E, dx);
-    rsp_in(1, RSPI_COMP_ACK, 'h41);
-    req(2, OP_RD_SHARED, x, 2);
-    snoop(1, SNP_FWD_SHARED, x, 'h42, 2, 2);
-    rsp_in(1, RSPI_SNP_RESP, 'h42, CS_S, 1'b0, 1'b1);
-    beats_in(1, DAT_FWD, 'h42, dx, 2, 2, CS_S);
-    beats_out(2, DAT_FWD, 2, 'h42, CS_S, dx);
-    rsp_in(2, RSPI_COMP_ACK, 'h42);
+    start_shared_pair(x, dx);
     req(1, OP_EVICT, x, 5);
     req(3, OP_RD_UNIQUE, x, 6);
     snoop(2, SNP_INV, x, 'h43);
@@ -556,18 +562,7 @@ module tb_env_selftest;
     expect_true(home.lines[x].view.sf == SF_U && home.lines[x].view.owner == 3, "R6 leaves U(3)");
 
     // The same trace with the RD_UNIQUE accepted first breaks the stamp order
-    home = new();
-    lhn_log::start_capture();
-    req(1, OP_RD_SHARED, x, 1);
-    home.on_mem_read(1, 1, x, 1'b0);
-    beats_out(1, DAT_READ, 1, 'h41, CS_E, dx);
-    rsp_in(1, RSPI_COMP_ACK, 'h41);
-    req(2, OP_RD_SHARED, x, 2);
-    snoop(1, SNP_FWD_SHARED, x, 'h42, 2, 2);
-    rsp_in(1, RSPI_SNP_RESP, 'h42, CS_S, 1'b0, 1'b1);
-    beats_in(1, DAT_FWD, 'h42, dx, 2, 2, CS_S);
-    beats_out(2, DAT_FWD, 2, 'h42, CS_S, dx);
-    rsp_in(2, RSPI_COMP_ACK, 'h42);
+    start_shared_pair(x, dx);
     req(3, OP_RD_UNIQUE, x, 6);
     req(1, OP_EVICT, x, 5);
     snoop(2, SNP_INV, x, 'h43);
@@ -580,18 +575,7 @@ module tb_env_selftest;
 
     // An EVICT taken as served by a later read and then retried still holds
     // the line, so the next write snoops it
-    home = new();
-    lhn_log::start_capture();
-    req(1, OP_RD_SHARED, x, 1);
-    home.on_mem_read(1, 1, x, 1'b0);
-    beats_out(1, DAT_READ, 1, 'h41, CS_E, dx);
-    rsp_in(1, RSPI_COMP_ACK, 'h41);
-    req(2, OP_RD_SHARED, x, 2);
-    snoop(1, SNP_FWD_SHARED, x, 'h42, 2, 2);
-    rsp_in(1, RSPI_SNP_RESP, 'h42, CS_S, 1'b0, 1'b1);
-    beats_in(1, DAT_FWD, 'h42, dx, 2, 2, CS_S);
-    beats_out(2, DAT_FWD, 2, 'h42, CS_S, dx);
-    rsp_in(2, RSPI_COMP_ACK, 'h42);
+    start_shared_pair(x, dx);
     req(1, OP_EVICT, x, 5);
     req(3, OP_RD_SHARED, x, 6);
     home.on_mem_read(1, 6, x, 1'b0);
@@ -613,18 +597,7 @@ module tb_env_selftest;
 
     // An EVICT resent after an older read is served after that read, though
     // the read's outcome is the same either way
-    home = new();
-    lhn_log::start_capture();
-    req(1, OP_RD_SHARED, x, 1);
-    home.on_mem_read(1, 1, x, 1'b0);
-    beats_out(1, DAT_READ, 1, 'h41, CS_E, dx);
-    rsp_in(1, RSPI_COMP_ACK, 'h41);
-    req(2, OP_RD_SHARED, x, 2);
-    snoop(1, SNP_FWD_SHARED, x, 'h42, 2, 2);
-    rsp_in(1, RSPI_SNP_RESP, 'h42, CS_S, 1'b0, 1'b1);
-    beats_in(1, DAT_FWD, 'h42, dx, 2, 2, CS_S);
-    beats_out(2, DAT_FWD, 2, 'h42, CS_S, dx);
-    rsp_in(2, RSPI_COMP_ACK, 'h42);
+    start_shared_pair(x, dx);
     req(3, OP_RD_SHARED, x, 6);
     req(1, OP_EVICT, x, 5);
     retry_out(1, 5, x, CLASS_EVICT);
