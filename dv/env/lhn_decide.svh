@@ -442,9 +442,11 @@ endfunction
 // -----------------------------------------------------------------------------
 
 // Whether a snoop answer is legal from the holder's known state, and the
-// state the holder is in afterwards
+// state the holder is in afterwards. A replaced answer carries the state that
+// the home put in place of one its snoop does not allow.
 function automatic bit lhn_snoop_answer_ok(lhn_hview_e prior, lhn_snp_opcode_e op,
-                                           lhn_rspi_t rsp, output lhn_hview_e after);
+                                           lhn_rspi_t rsp, output lhn_hview_e after,
+                                           input bit replaced = 1'b0);
   bit data;
   bit fwd;
   lhn_cstate_e ns;
@@ -489,6 +491,12 @@ function automatic bit lhn_snoop_answer_ok(lhn_hview_e prior, lhn_snp_opcode_e o
     end
     SNP_ONCE: begin
       if (!data || fwd) return 1'b0;
+
+      // Taken as O whatever the holder's state
+      if (replaced && ns == CS_O) begin
+        after = HV_O;
+        return prior inside {HV_M, HV_O, HV_E, HV_EM};
+      end
       case (prior)
         HV_M:  return ns == CS_M;
         HV_O:  return ns == CS_O;
@@ -502,6 +510,17 @@ function automatic bit lhn_snoop_answer_ok(lhn_hview_e prior, lhn_snp_opcode_e o
     end
     SNP_CLEAN: begin
       if (fwd) return 1'b0;
+
+      // Taken as O, with the data flag of the holder's own state
+      if (replaced && ns == CS_O) begin
+        after = HV_O;
+        case (prior)
+          HV_M, HV_O: return data;
+          HV_E:       return !data;
+          HV_EM:      return 1'b1;
+          default:    return 1'b0;
+        endcase
+      end
       case (prior)
         HV_M:  begin after = HV_EM; return ns == CS_E && data; end
         HV_O:  begin after = HV_S;  return ns == CS_S && data; end

@@ -66,6 +66,7 @@ class lhn_ref_home;
   int           resends;
   int           max_retries;
   int           port_errors;
+  longint       io_owner_checks;
   longint       completions;
   longint       last_progress;
 
@@ -720,6 +721,7 @@ class lhn_ref_home;
       snp_errors.push_back(e);
       e = e.copy();
       sn.rsp.new_state = (sn.msg.opcode inside {SNP_FWD_SHARED, SNP_ONCE, SNP_CLEAN}) ? CS_O : CS_I;
+      sn.replaced      = 1'b1;
     end
     if (sn.msg.opcode inside {SNP_INV_DATA, SNP_CLEAN} && !sn.rsp.data_to_home && is_o_owner(sn.act, sn.line, port)) begin
       e.cause = PERR_OWNER_NO_DATA;
@@ -1128,6 +1130,17 @@ class lhn_ref_home;
       lhn_trace::note(op.line, $sformatf("I/O read burst %0d bytes %016h %0128h%0s", op.burst, mask, data,
                                          slverr ? " SLVERR" : ""));
     end
+
+    // Owner's data
+    if (!op.owner_seen && chk != null) begin
+      op.owner_seen = 1'b1;
+      op.owned      = chk.dirty_through(op.line, op.start, op.owner_values);
+    end
+    if (op.owned) begin
+      io_read_owned(op, mask, data, slverr);
+      return;
+    end
+
     first = 0;
     foreach (rec.past_cycle[i]) if (rec.past_cycle[i] < op.start) first = i;
     for (int i = first; i < rec.past.size(); i++) legal.push_back(rec.past[i]);
@@ -1152,6 +1165,39 @@ class lhn_ref_home;
       fail($sformatf("I/O read of line %0s returned %0s on bytes %016h, which the line never held during the read; last value %0s",
                      lhn_addr_str(op.line), lhn_line_str(data), mask, rec.home[0].str()));
     end
+  endfunction
+
+  // A dirty copy that the home tracks held the line from before the read
+  // began, so the read met an owner or unique holder at the head of the
+  // line's order and was served by its ONCE (rows O2 and O3). Every beat of
+  // the line must carry one and the same value that the copy held during
+  // the read, and SLVERR needs a ONCE answered without data or a poisoned
+  // copy.
+  function void io_read_owned(lhn_io_rop op, bit [63:0] mask, lhn_line_t data, bit slverr);
+    lhn_ref_value keep[$];
+    string        text;
+    bit           ok;
+    io_owner_checks++;
+    if (slverr) begin
+      ok = op.once_failed;
+      foreach (op.owner_values[i]) if (op.owner_values[i].poison != 0) ok = 1'b1;
+      if (!ok) begin
+        fail($sformatf("I/O read of line %0s answered SLVERR while%0s held it dirty, with no error or poison",
+                       lhn_addr_str(op.line), chk.dirty_holders(op.line)));
+      end
+      return;
+    end
+    foreach (op.owner_values[i]) begin
+      if (op.owner_values[i].poison == 0 && op.owner_values[i].matches_bytes(data, mask)) keep.push_back(op.owner_values[i]);
+    end
+    if (keep.size() == 0) begin
+      text = "";
+      foreach (op.owner_values[i]) if (i < 4) text = {text, " ", op.owner_values[i].str()};
+      fail($sformatf("I/O read of line %0s returned %0s on bytes %016h, not the data of its dirty owner (%0s); expected one of%0s",
+                     lhn_addr_str(op.line), lhn_line_str(data), mask, chk.dirty_holders(op.line), text));
+      return;
+    end
+    op.owner_values = keep;
   endfunction
 
   function void io_read_end(int burst);
@@ -1487,7 +1533,7 @@ class lhn_ref_home;
       if (sn.msg.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE} && a.txn != null &&
           (int'(sn.msg.fwd_port) != a.txn.port || sn.msg.fwd_txn_id != a.txn.req.txn_id)) return 1'b0;
       if (sn.resp_seen) begin
-        if (!lhn_snoop_answer_ok(w.view.hv[p], sn.msg.opcode, sn.rsp, after) ) begin
+        if (!lhn_snoop_answer_ok(w.view.hv[p], sn.msg.opcode, sn.rsp, after, sn.replaced)) begin
           // A forward or ONCE answered without data is the snooped port's error
           if (sn.msg.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_ONCE} &&
               !sn.rsp.forwarded && !sn.rsp.data_to_home) no_data_fwd = 1'b1;
@@ -1771,7 +1817,7 @@ class lhn_ref_home;
     lhn_hview_e after;
     after = HV_I;
     if (a.snoops[p] != null && a.snoops[p].resp_seen) begin
-      void'(lhn_snoop_answer_ok(w.view.hv[p], a.snoops[p].msg.opcode, a.snoops[p].rsp, after));
+      void'(lhn_snoop_answer_ok(w.view.hv[p], a.snoops[p].msg.opcode, a.snoops[p].rsp, after, a.snoops[p].replaced));
       if (a.snoops[p].rsp.new_state == CS_I) after = HV_I;
     end
     return after;
@@ -2273,6 +2319,7 @@ class lhn_ref_home;
     $display("reference home: %0d requests, %0d retries, %0d grants, %0d resends, most retries of one request %0d, port errors %0d",
              serial, retries, grants, resends, max_retries, port_errors);
     $display("outcome rows:%0s", text);
+    $display("I/O read beats checked against a dirty owner: %0d", io_owner_checks);
   endfunction
 
 endclass

@@ -217,6 +217,12 @@ class lhn_io_rop;
   bit           ended;
   bit           once_failed;
   lhn_ref_value once_values[$];
+
+  // Set at the first beat checked when a dirty copy held the line from
+  // before the read began, with the owner's values still possible
+  bit           owner_seen;
+  bit           owned;
+  lhn_ref_value owner_values[$];
 endclass
 
 // -----------------------------------------------------------------------------
@@ -257,6 +263,7 @@ class lhn_ref_snoop;
   longint      cycle;
   bit          resp_seen;
   lhn_rspi_t   rsp;
+  bit          replaced;
   int          data_beats;
   lhn_line_t   data;
   bit [1:0]    poison;

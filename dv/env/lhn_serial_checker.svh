@@ -9,11 +9,20 @@ class lhn_sc_line;
   lhn_line_t              value;
   bit [1:0]               poison;
   bit                     has_value;
+  bit [NUM_REQ_PORTS-1:0] untracked;
+
+  // Values held by a tracked dirty copy since dirty_since, or -1
+  longint                 dirty_since;
+  lhn_line_t              dirty_value[$];
+  bit [1:0]               dirty_poison[$];
+  longint                 dirty_cycle[$];
 
   function new();
     foreach (st[p]) st[p] = CS_I;
-    evicting  = '0;
-    has_value = 1'b0;
+    evicting    = '0;
+    has_value   = 1'b0;
+    untracked   = '0;
+    dirty_since = -1;
   endfunction
 endclass
 
@@ -62,8 +71,10 @@ class lhn_serial_checker;
   // leaving copy is, until its holder evicts it
   function void orphan(int port, lhn_laddr_t line);
     lhn_sc_line rec;
-    rec                = get(line);
-    rec.evicting[port] = 1'b1;
+    rec                 = get(line);
+    rec.evicting[port]  = 1'b1;
+    rec.untracked[port] = 1'b1;
+    note_dirty(rec);
   endfunction
 
   // The latest value becomes the home value after a lost copy, or unknown
@@ -78,6 +89,72 @@ class lhn_serial_checker;
     rec.poison[0] = |home.poison[3:0];
     rec.poison[1] = |home.poison[7:4];
     rec.has_value = 1'b1;
+    note_dirty(rec);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Dirty copies
+  // ---------------------------------------------------------------------------
+
+  // A copy in M or O that the home still tracks holds the line's only
+  // current value, and its values are kept until no such copy is left
+  function void note_dirty(lhn_sc_line rec);
+    bit dirty;
+    dirty = 1'b0;
+    foreach (rec.st[p]) if ((rec.st[p] == CS_M || rec.st[p] == CS_O) && !rec.untracked[p]) dirty = 1'b1;
+    if (!dirty || !rec.has_value) begin
+      rec.dirty_since = -1;
+      rec.dirty_value.delete();
+      rec.dirty_poison.delete();
+      rec.dirty_cycle.delete();
+      return;
+    end
+    if (rec.dirty_since < 0) rec.dirty_since = lhn_clock::now;
+    if (rec.dirty_value.size() == 0 || rec.dirty_value[$] != rec.value || rec.dirty_poison[$] != rec.poison) begin
+      rec.dirty_value.push_back(rec.value);
+      rec.dirty_poison.push_back(rec.poison);
+      rec.dirty_cycle.push_back(lhn_clock::now);
+    end
+
+    // Older values are dropped, and a read begun before the first value
+    // kept is then checked as one that met no dirty copy
+    while (rec.dirty_value.size() > 256) begin
+      void'(rec.dirty_value.pop_front());
+      void'(rec.dirty_poison.pop_front());
+      void'(rec.dirty_cycle.pop_front());
+      rec.dirty_since = rec.dirty_cycle[0];
+    end
+  endfunction
+
+  // Whether a tracked copy has held the line dirty from before the given
+  // cycle until now, and the values it held from that cycle on
+  function bit dirty_through(lhn_laddr_t line, longint start, ref lhn_ref_value values[$]);
+    lhn_sc_line rec;
+    int         first;
+    values.delete();
+    if (!lines.exists(line)) return 1'b0;
+    rec = lines[line];
+    if (rec.dirty_since < 0 || rec.dirty_since >= start) return 1'b0;
+    first = 0;
+    foreach (rec.dirty_cycle[i]) if (rec.dirty_cycle[i] <= start) first = i;
+    for (int i = first; i < rec.dirty_value.size(); i++) begin
+      lhn_ref_value value;
+      value = new(rec.dirty_value[i]);
+      for (int b = 0; b < BEATS_PER_LINE; b++) value.poison[b*4+:4] = {4{rec.dirty_poison[i][b]}};
+      values.push_back(value);
+    end
+    return 1'b1;
+  endfunction
+
+  // Ports holding the line dirty, for messages
+  function string dirty_holders(lhn_laddr_t line);
+    string text;
+    text = "";
+    if (!lines.exists(line)) return text;
+    foreach (lines[line].st[p]) begin
+      if (lines[line].st[p] inside {CS_M, CS_O}) text = {text, $sformatf(" %0d:%0s", p, lines[line].st[p].name())};
+    end
+    return text;
   endfunction
 
   // One writer or many readers. A copy with an eviction outstanding is left
@@ -111,7 +188,9 @@ class lhn_serial_checker;
     rec                = get(line);
     rec.st[port]       = state;
     rec.evicting[port] = evicting;
+    if (state == CS_I) rec.untracked[port] = 1'b0;
     swmr(line, why);
+    note_dirty(rec);
   endfunction
 
   // A copy arriving while others hold the line must equal theirs
@@ -134,6 +213,7 @@ class lhn_serial_checker;
     rec.value     = data;
     rec.poison    = poison;
     rec.has_value = 1'b1;
+    note_dirty(rec);
   endfunction
 
   function void store(int port, lhn_laddr_t line, lhn_line_t data);
@@ -150,6 +230,7 @@ class lhn_serial_checker;
                                                        port, lhn_addr_str(line), rec.st[port].name()));
     rec.value     = data;
     rec.has_value = 1'b1;
+    note_dirty(rec);
   endfunction
 
   // Every value a core reads is the line's latest value

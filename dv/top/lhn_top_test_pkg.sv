@@ -452,6 +452,9 @@ package lhn_top_test_pkg;
         "ptl_write_early_io_read": ptl_write_early_io_read();
         "maint_held_io_read":     maint_held_io_read();
         "binv_held_io_read":      binv_held_io_read();
+        "io_read_dirty_owner":    io_read_dirty_owner();
+        "perr_bad_snp_state_b":   perr_bad_snp_state_b();
+        "perr_owner_no_data_b":   perr_owner_no_data_b();
         default: begin
           fail($sformatf("no test named %0s", test));
           $fatal(1, "unknown test");
@@ -471,6 +474,9 @@ package lhn_top_test_pkg;
       check(env.ref_home.completions > 0, "no transaction completed");
       if (name == "dr5_binv_full_sets") begin
         check(hits("B1") + hits("B2") + hits("B3") > 0, "no back-invalidation of a full SF set");
+      end
+      if (name inside {"rand_io_mix", "rand_reset"}) begin
+        check(env.ref_home.io_owner_checks > 0, "no I/O read met a dirty owner");
       end
       if (cfg.expect_retries) begin
         check(env.ref_home.retries > 0 && env.ref_home.grants > 0,
@@ -1519,6 +1525,47 @@ package lhn_top_test_pkg;
         io_line(1'b1, line, 1, 1'b1);
         check(env.rn[1].state_of(line) == CS_I, "the dirty owner kept its copy");
         do_op(6, OP_RD_SHARED, line);
+        release_line(line);
+      end
+    endtask
+
+    // I/O reads of a line that a core holds dirty, with a first read made
+    // before the core took the line, so that memory keeps the stale value.
+    // Rows O3 (M) and O2 (O with a sharer) must return the owner's data, and
+    // the owner keeps its copy and state.
+    task io_read_dirty_owner();
+      string       states[2] = '{"UM", "O"};
+      string       rows[2]   = '{"O3", "O2"};
+      lhn_cstate_e kept[2]   = '{CS_M, CS_O};
+      foreach (states[k]) begin
+        lhn_laddr_t  line;
+        lhn_io_burst b;
+        lhn_line_t   owned;
+        longint      checks;
+        int          prior;
+        line = fresh_line();
+        io_line(1'b0, line, 2);
+        setup(line, states[k]);
+        if (states[k] == "UM") begin
+          env.rn[1].store_value(line, 0, 64'h0D17_7E00_0000_0000 | 64'(k));
+          env.rn[1].store_value(line, 7, 64'h0D17_7E00_0000_0070 | 64'(k));
+        end
+        owned  = env.rn[1].cache[line].data;
+        prior  = hits(rows[k]);
+        checks = env.ref_home.io_owner_checks;
+        b = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, 3);
+        env.io.submit(b);
+        env.wait_burst(b);
+        expect_row(rows[k], prior);
+        check(!b.slverr && b.rmask[line] == '1 && b.rdata[line] == owned,
+              $sformatf("row %0s: I/O read returned %0s%0s, expected the owner's %0s", rows[k],
+                        lhn_line_str(b.rdata[line]), b.slverr ? " with SLVERR" : "", lhn_line_str(owned)));
+        check(env.ref_home.io_owner_checks == checks + 2,
+              $sformatf("row %0s: the reference checked %0d beats against the owner, expected 2", rows[k],
+                        env.ref_home.io_owner_checks - checks));
+        check(env.rn[1].state_of(line) == kept[k] && env.rn[1].cache[line].data == owned,
+              $sformatf("row %0s: the owner holds the line in %0s after the read", rows[k],
+                        env.rn[1].state_of(line).name()));
         release_line(line);
       end
     endtask

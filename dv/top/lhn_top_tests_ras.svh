@@ -26,7 +26,7 @@
     // the answering port, and the counters and capture show them. Other
     // classes that the case logs are cleared with it.
     task snoop_error_after(string what, int port, int cause, int events, lhn_laddr_t line, int opcode,
-                           bit [31:0] other_bits, lhn_snoop_error_base_t base);
+                           bit [31:0] other_bits, lhn_snoop_error_base_t base, int second_cause = -1);
       lhn_capture_t exp;
       bit [31:0]    regs[4];
       bit [31:0]    count;
@@ -43,7 +43,7 @@
         lhn_snp_error e;
         if (base.recorded + k >= env.ref_home.snp_errors.size()) break;
         e = env.ref_home.snp_errors[base.recorded + k];
-        check(e.cause == cause && e.port == port && e.line == line && e.opcode == opcode,
+        check(e.cause == ((k > 0 && second_cause >= 0) ? second_cause : cause) && e.port == port && e.line == line && e.opcode == opcode,
               $sformatf("%0s: the reference found cause %02h port %0d line %0s opcode %0h", what, e.cause, e.port,
                         lhn_addr_str(e.line), e.opcode));
       end
@@ -202,6 +202,232 @@
       check(o.rpoison == 2'b00 && o.rdata == '0,
             $sformatf("I2: line read back from memory with poison %02b data %0s, expected zero without poison",
                       o.rpoison, lhn_line_str(o.rdata)));
+      release_line(line);
+    endtask
+
+    // The next answer of a port to a snoop of the given opcode reports the
+    // given state
+    function void bad_answer(int port, lhn_snp_opcode_e op, logic [2:0] state);
+      env.rn[port].bad_state_op   = op;
+      env.rn[port].bad_state      = state;
+      env.rn[port].bad_state_left = 1;
+    endfunction
+
+    // BAD_SNP_STATE on FWD_UNIQUE, INV_DATA, ONCE and CLEAN. Each answer is
+    // taken with its replacement state, I for the first two and O for the
+    // others, and a later request relies on the state the home kept.
+    task perr_bad_snp_state_b();
+      lhn_snoop_error_base_t base;
+      lhn_laddr_t            line;
+      lhn_rn_op              o;
+      lhn_io_burst           b;
+      lhn_line_t             owned;
+      lhn_line_t             data;
+      bit [63:0]             be;
+      int                    prior;
+      write_reg(REG_IRQ_ENABLE, 32'(1) << ERR_PROTOCOL);
+
+      // FWD_UNIQUE answered S, row R9
+      line = fresh_line();
+      setup(line, "UM");
+      owned = env.rn[1].cache[line].data;
+      snoop_error_before(1, base);
+      bad_answer(1, SNP_FWD_UNIQUE, 3'(CS_S));
+      prior = hits("R9");
+      run_op(4, OP_RD_UNIQUE, line, o);
+      expect_row("R9", prior);
+      check(env.rn[1].bad_state_left == 0, "FWD_UNIQUE answered S: no FWD_UNIQUE reached port 1");
+      check(!o.got_error && o.rstate == CS_M && o.rdata == owned && o.rpoison == 0,
+            $sformatf("FWD_UNIQUE answered S: read answered %0s", o.str()));
+      snoop_error_after("FWD_UNIQUE answered S", 1, PERR_BAD_SNP_STATE, 1, line, int'(OP_RD_UNIQUE), '0, base);
+      case_row("R9", 2, OP_RD_UNIQUE, line);
+      release_line(line);
+
+      // FWD_UNIQUE answered 6, row R7
+      line = fresh_line();
+      setup(line, "O");
+      owned = env.rn[1].cache[line].data;
+      snoop_error_before(1, base);
+      bad_answer(1, SNP_FWD_UNIQUE, 3'd6);
+      prior = hits("R7");
+      run_op(2, OP_RD_UNIQUE, line, o);
+      expect_row("R7", prior);
+      check(!o.got_error && o.rstate == CS_M && o.rdata == owned,
+            $sformatf("FWD_UNIQUE answered 6: read answered %0s", o.str()));
+      snoop_error_after("FWD_UNIQUE answered 6", 1, PERR_BAD_SNP_STATE, 1, line, int'(OP_RD_UNIQUE), '0, base);
+      case_row("R9", 3, OP_RD_UNIQUE, line);
+      release_line(line);
+
+      // INV_DATA answered M by the unique holder, row W4: its data is the
+      // base of the partial write
+      line = fresh_line();
+      setup(line, "UM");
+      owned = env.rn[1].cache[line].data;
+      data  = rng.line();
+      be    = 64'h00FF_0000_F0F0_000F;
+      snoop_error_before(1, base);
+      bad_answer(1, SNP_INV_DATA, 3'(CS_M));
+      prior = hits("W4");
+      o = env.rn[4].issue_write(line, 1'b0, data, be);
+      env.wait_op(o);
+      expect_row("W4", prior);
+      check(!o.got_error, $sformatf("INV_DATA answered M: write answered %0s", o.str()));
+      check(env.rn[1].state_of(line) == CS_I, "INV_DATA answered M: the holder kept its copy");
+      snoop_error_after("INV_DATA answered M", 1, PERR_BAD_SNP_STATE, 1, line, int'(OP_WR_UNIQUE_PTL), '0, base);
+      prior = hits("R1");
+      run_op(5, OP_RD_SHARED, line, o);
+      expect_row("R1", prior);
+      check(o.rdata == lhn_merge(owned, data, be) && o.rpoison == 0,
+            $sformatf("INV_DATA answered M: line read back as %0s, expected %0s", lhn_line_str(o.rdata),
+                      lhn_line_str(lhn_merge(owned, data, be))));
+      release_line(line);
+
+      // INV_DATA answered 7 by the owner, row R8
+      line = fresh_line();
+      setup(line, "O3");
+      owned = env.rn[1].cache[line].data;
+      snoop_error_before(1, base);
+      bad_answer(1, SNP_INV_DATA, 3'd7);
+      prior = hits("R8");
+      run_op(2, OP_RD_UNIQUE, line, o);
+      expect_row("R8", prior);
+      check(!o.got_error && o.rstate == CS_M && o.rdata == owned && o.rpoison == 0,
+            $sformatf("INV_DATA answered 7: read answered %0s", o.str()));
+      snoop_error_after("INV_DATA answered 7", 1, PERR_BAD_SNP_STATE, 1, line, int'(OP_RD_UNIQUE), '0, base);
+      case_row("R9", 4, OP_RD_UNIQUE, line);
+      release_line(line);
+
+      // ONCE answered S, row O3: the I/O read still gets the holder's data,
+      // and the holder is taken as O
+      line = fresh_line();
+      setup(line, "UM");
+      owned = env.rn[1].cache[line].data;
+      snoop_error_before(1, base);
+      bad_answer(1, SNP_ONCE, 3'(CS_S));
+      prior = hits("O3");
+      b = env.io.make(1'b0, lhn_addr_of(line), AXI_BURST_INCR, 5, 1, 4);
+      env.io.submit(b);
+      env.wait_burst(b);
+      expect_row("O3", prior);
+      check(!b.slverr && b.rdata[line] == owned,
+            $sformatf("ONCE answered S: I/O read returned %0s%0s, expected %0s", lhn_line_str(b.rdata[line]),
+                      b.slverr ? " with SLVERR" : "", lhn_line_str(owned)));
+      snoop_error_after("ONCE answered S", 1, PERR_BAD_SNP_STATE, 1, line, int'(OP_READ_ONCE), '0, base);
+      run_op(2, OP_RD_SHARED, line, o);
+      check(!o.got_error && o.rstate == CS_S && o.rdata == owned,
+            $sformatf("ONCE answered S: later read answered %0s", o.str()));
+      release_line(line);
+
+      // CLEAN answered M, row C3: the data goes to memory and the holder is
+      // taken as O
+      line = fresh_line();
+      setup(line, "UM");
+      owned = env.rn[1].cache[line].data;
+      snoop_error_before(1, base);
+      bad_answer(1, SNP_CLEAN, 3'(CS_M));
+      prior = hits("C3");
+      maint(MAINT_CLEAN, line, line + 1);
+      expect_row("C3", prior);
+      check(env.rn[1].bad_state_left == 0, "CLEAN answered M: no CLEAN reached port 1");
+      snoop_error_after("CLEAN answered M", 1, PERR_BAD_SNP_STATE, 1, line, int'(OP_CLEAN),
+                        32'(1) << NUM_ERR_CLASSES, base);
+      run_op(2, OP_RD_SHARED, line, o);
+      check(!o.got_error && o.rstate == CS_S && o.rdata == owned,
+            $sformatf("CLEAN answered M: later read answered %0s", o.str()));
+      release_line(line);
+    endtask
+
+    // OWNER_NO_DATA in rows B2 and C2, and one answer with both errors
+    task perr_owner_no_data_b();
+      lhn_snoop_error_base_t base;
+      lhn_laddr_t            lines[$];
+      lhn_laddr_t            line;
+      lhn_laddr_t            victim;
+      lhn_rn_op              o;
+      bit [31:0]             count;
+      int                    victims;
+      int                    prior;
+      write_reg(REG_IRQ_ENABLE, 32'(1) << ERR_PROTOCOL);
+
+      // Row B2: port 1 owns every line of a full SF set, and a seventeenth
+      // read back-invalidates one of them. The SLC set is empty, so the
+      // poisoned stand-in is written into the SLC and read back poisoned.
+      for (int k = 0; k < SF_WAYS; k++) begin
+        line = sf_set_line(1, 11'h5B1, k);
+        lines.push_back(line);
+        do_op(1, OP_RD_UNIQUE, line);
+        store(1, line);
+        do_op(2, OP_RD_SHARED, line);
+      end
+      snoop_error_before(1, base);
+      env.rn[1].owner_no_data_left = 1;
+      prior = hits("B2");
+      do_op(3, OP_RD_SHARED, sf_set_line(1, 11'h5B1, SF_WAYS));
+      env.wait_cycles(50);
+      expect_row("B2", prior);
+      check(env.rn[1].owner_no_data_left == 0, "B2: no INV_DATA reached the owner");
+      victims = 0;
+      victim  = lines[0];
+      foreach (lines[k]) begin
+        if (env.rn[1].state_of(lines[k]) == CS_I) begin
+          victims++;
+          victim = lines[k];
+        end
+      end
+      check(victims == 1, $sformatf("B2: port 1 lost %0d lines of the set, expected 1", victims));
+      check(env.rn[2].state_of(victim) == CS_I, "B2: the sharer kept the back-invalidated line");
+      snoop_error_after("B2", 1, PERR_OWNER_NO_DATA, 1, victim, int'(OP_BINV), '0, base);
+      prior = hits("R1");
+      run_op(4, OP_RD_SHARED, victim, o);
+      expect_row("R1", prior);
+      check(!o.got_error && o.rpoison == 2'b11 && o.rerr == 2'b00,
+            $sformatf("B2: line read back with poison %02b resp_err %02b, expected 11 and 00", o.rpoison, o.rerr));
+      foreach (env.rn[p]) env.rn[p].evict_all();
+      env.quiesce();
+
+      // Row C2: memory takes the zero stand-in, the SLC copy is dropped, and
+      // the SF keeps both holders, whose S copies keep the owner's old data
+      line = fresh_line();
+      setup(line, "O");
+      snoop_error_before(1, base);
+      env.rn[1].owner_no_data_left = 1;
+      prior = hits("C2");
+      maint(MAINT_CLEAN, line, line + 1);
+      expect_row("C2", prior);
+      check(env.rn[1].owner_no_data_left == 0, "C2: no CLEAN reached the owner");
+      check(env.rn[1].state_of(line) == CS_S && env.rn[2].state_of(line) == CS_S,
+            $sformatf("C2: holders in %0s and %0s, expected S and S", env.rn[1].state_of(line).name(),
+                      env.rn[2].state_of(line).name()));
+      await_log();
+      read_reg(err_count(int'(ERR_POISON_WR)), count);
+      check(count == 1, $sformatf("C2: ERR_COUNT[POISON_WR] is %0d, expected 1", count));
+      write_reg(err_count(int'(ERR_POISON_WR)), 32'h0);
+      snoop_error_after("C2", 1, PERR_OWNER_NO_DATA, 1, line, int'(OP_CLEAN),
+                        (32'(1) << ERR_POISON_WR) | (32'(1) << NUM_ERR_CLASSES), base);
+      prior = hits("R6");
+      run_op(5, OP_RD_UNIQUE, line, o);
+      expect_row("R6", prior);
+      check(env.rn[1].state_of(line) == CS_I && env.rn[2].state_of(line) == CS_I,
+            "C2: a holder kept its copy through row R6");
+      check(!o.got_error && o.rdata == '0 && o.rpoison == 2'b00 && o.rerr == 2'b00 && o.rstate == CS_E,
+            $sformatf("C2: line read back from memory as %0s, expected zero data without poison in E", o.str()));
+      release_line(line);
+
+      // Both errors in one answer, row R8: two events, captured as
+      // BAD_SNP_STATE
+      line = fresh_line();
+      setup(line, "O3");
+      snoop_error_before(1, base);
+      bad_answer(1, SNP_INV_DATA, 3'(CS_S));
+      env.rn[1].owner_no_data_left = 1;
+      prior = hits("R8");
+      run_op(2, OP_RD_UNIQUE, line, o);
+      expect_row("R8", prior);
+      check(!o.got_error && o.rpoison == 2'b11 && o.rerr == 2'b00 && o.rstate == CS_M,
+            $sformatf("both errors: read answered poison %02b resp_err %02b state %0s", o.rpoison, o.rerr,
+                      o.rstate.name()));
+      snoop_error_after("both errors", 1, PERR_BAD_SNP_STATE, 2, line, int'(OP_RD_UNIQUE), '0, base,
+                        PERR_OWNER_NO_DATA);
       release_line(line);
     endtask
 

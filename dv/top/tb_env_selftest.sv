@@ -313,6 +313,12 @@ module tb_env_selftest;
     rsp.new_state    = CS_S;
     rsp.data_to_home = 1'b1;
     expect_true(lhn_snoop_answer_ok(HV_O, SNP_CLEAN, rsp, after) && after == HV_S, "CLEAN from O goes to S with data");
+    rsp.new_state = CS_O;
+    expect_true(!lhn_snoop_answer_ok(HV_M, SNP_ONCE, rsp, after), "ONCE from M cannot report O");
+    expect_true(lhn_snoop_answer_ok(HV_M, SNP_ONCE, rsp, after, 1'b1) && after == HV_O,
+                "ONCE from M taken as O after a replaced state");
+    expect_true(lhn_snoop_answer_ok(HV_M, SNP_CLEAN, rsp, after, 1'b1) && after == HV_O,
+                "CLEAN from M with data taken as O after a replaced state");
     expect_true(lhn_fwd_state_ok(HV_O, SNP_FWD_UNIQUE, CS_M) && !lhn_fwd_state_ok(HV_E, SNP_FWD_UNIQUE, CS_M),
                 "FWD_UNIQUE grants M from O and E from E");
 
