@@ -1,0 +1,200 @@
+// -----------------------------------------------------------------------------
+// lhn_top_fault.sv
+// Port-level faults around the block, for test checks
+// -----------------------------------------------------------------------------
+
+// The fault run script renames the block in its copy of rtl/ to lhn_top_core
+// and defines exactly one of the LHN_FAULT_ macros at the top of this file.
+// Each fault changes what the block drives or receives at its own ports, so
+// that a test can be seen to fail without a change inside the design.
+
+module lhn_top
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic     [NUM_REQ_PORTS-1:0] rn_hn_req_valid,
+    input  lhn_req_t [NUM_REQ_PORTS-1:0] rn_hn_req,
+    output logic     [NUM_REQ_PORTS-1:0] hn_rn_req_credit,
+
+    input  logic      [NUM_REQ_PORTS-1:0] rn_hn_rsp_valid,
+    input  lhn_rspi_t [NUM_REQ_PORTS-1:0] rn_hn_rsp,
+    output logic      [NUM_REQ_PORTS-1:0] hn_rn_rsp_credit,
+
+    input  logic     [NUM_REQ_PORTS-1:0] rn_hn_dat_valid,
+    input  lhn_dat_t [NUM_REQ_PORTS-1:0] rn_hn_dat,
+    output logic     [NUM_REQ_PORTS-1:0] hn_rn_dat_credit,
+
+    output logic     [NUM_REQ_PORTS-1:0] hn_rn_snp_valid,
+    output lhn_snp_t [NUM_REQ_PORTS-1:0] hn_rn_snp,
+    input  logic     [NUM_REQ_PORTS-1:0] rn_hn_snp_ready,
+
+    output logic      [NUM_REQ_PORTS-1:0] hn_rn_rsp_valid,
+    output lhn_rspo_t [NUM_REQ_PORTS-1:0] hn_rn_rsp,
+    input  logic      [NUM_REQ_PORTS-1:0] rn_hn_rsp_ready,
+
+    output logic     [NUM_REQ_PORTS-1:0] hn_rn_dat_valid,
+    output lhn_dat_t [NUM_REQ_PORTS-1:0] hn_rn_dat,
+    input  logic     [NUM_REQ_PORTS-1:0] rn_hn_dat_ready,
+
+    input  logic        io_hn_aw_valid,
+    input  lhn_axi_ax_t io_hn_aw,
+    output logic        hn_io_aw_ready,
+    input  logic        io_hn_w_valid,
+    input  lhn_axi_w_t  io_hn_w,
+    output logic        hn_io_w_ready,
+    output logic        hn_io_b_valid,
+    output lhn_axi_b_t  hn_io_b,
+    input  logic        io_hn_b_ready,
+    input  logic        io_hn_ar_valid,
+    input  lhn_axi_ax_t io_hn_ar,
+    output logic        hn_io_ar_ready,
+    output logic        hn_io_r_valid,
+    output lhn_axi_r_t  hn_io_r,
+    input  logic        io_hn_r_ready,
+
+    output logic        [NUM_SLICES-1:0] hn_mem_aw_valid,
+    output lhn_axi_ax_t [NUM_SLICES-1:0] hn_mem_aw,
+    input  logic        [NUM_SLICES-1:0] mem_hn_aw_ready,
+    output logic        [NUM_SLICES-1:0] hn_mem_w_valid,
+    output lhn_axi_w_t  [NUM_SLICES-1:0] hn_mem_w,
+    input  logic        [NUM_SLICES-1:0] mem_hn_w_ready,
+    input  logic        [NUM_SLICES-1:0] mem_hn_b_valid,
+    input  lhn_axi_b_t  [NUM_SLICES-1:0] mem_hn_b,
+    output logic        [NUM_SLICES-1:0] hn_mem_b_ready,
+    output logic        [NUM_SLICES-1:0] hn_mem_ar_valid,
+    output lhn_axi_ax_t [NUM_SLICES-1:0] hn_mem_ar,
+    input  logic        [NUM_SLICES-1:0] mem_hn_ar_ready,
+    input  logic        [NUM_SLICES-1:0] mem_hn_r_valid,
+    input  lhn_axi_r_t  [NUM_SLICES-1:0] mem_hn_r,
+    output logic        [NUM_SLICES-1:0] hn_mem_r_ready,
+
+    input  logic                        apb_hn_psel,
+    input  logic                        apb_hn_penable,
+    input  logic                        apb_hn_pwrite,
+    input  logic [  APB_ADDR_WIDTH-1:0] apb_hn_paddr,
+    input  logic [  APB_DATA_WIDTH-1:0] apb_hn_pwdata,
+    input  logic [APB_DATA_WIDTH/8-1:0] apb_hn_pstrb,
+    input  logic [                 2:0] apb_hn_pprot,
+    output logic                        hn_apb_pready,
+    output logic [  APB_DATA_WIDTH-1:0] hn_apb_prdata,
+    output logic                        hn_apb_pslverr,
+
+    output logic hn_irq
+);
+
+  // ===========================================================================
+  // Block
+  // ===========================================================================
+
+  lhn_rspi_t   [NUM_REQ_PORTS-1:0] core_rsp_in;
+  lhn_dat_t    [NUM_REQ_PORTS-1:0] core_dat_out;
+  lhn_axi_r_t                      core_io_r;
+  lhn_axi_w_t  [   NUM_SLICES-1:0] core_mem_w;
+
+  lhn_top_core u_core (
+      .*,
+      .rn_hn_rsp(core_rsp_in),
+      .hn_rn_dat(core_dat_out),
+      .hn_io_r  (core_io_r),
+      .hn_mem_w (core_mem_w)
+  );
+
+  // ===========================================================================
+  // Snoop opcodes by port and HTID
+  // ===========================================================================
+
+  lhn_snp_opcode_e snoop_op[NUM_REQ_PORTS][2**HTID_WIDTH];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_REQ_PORTS; p++) begin
+      if (hn_rn_snp_valid[p] && rn_hn_snp_ready[p]) snoop_op[p][hn_rn_snp[p].htid] <= hn_rn_snp[p].opcode;
+    end
+  end
+
+  // ===========================================================================
+  // Faults
+  // ===========================================================================
+
+  // Snoop answers. LHN_FAULT_SNP_STATE replaces a state that FWD_UNIQUE,
+  // INV_DATA, ONCE or CLEAN does not allow before the block sees it, as a
+  // home that never checks those answers would take them.
+  always_comb begin
+    core_rsp_in = rn_hn_rsp;
+`ifdef LHN_FAULT_SNP_STATE
+    for (int p = 0; p < NUM_REQ_PORTS; p++) begin
+      if (rn_hn_rsp[p].opcode == RSPI_SNP_RESP) begin
+        case (snoop_op[p][rn_hn_rsp[p].htid])
+          SNP_FWD_UNIQUE, SNP_INV_DATA: core_rsp_in[p].new_state = CS_I;
+          SNP_ONCE: begin
+            if (!(rn_hn_rsp[p].new_state inside {CS_I, CS_E, CS_M, CS_O})) core_rsp_in[p].new_state = CS_O;
+          end
+          SNP_CLEAN: begin
+            if (!(rn_hn_rsp[p].new_state inside {CS_I, CS_S, CS_E})) core_rsp_in[p].new_state = CS_O;
+          end
+          default: ;
+        endcase
+      end
+    end
+`endif
+  end
+
+  // Requester data. LHN_FAULT_POISON_LOST clears the poison of every beat
+  // that is not a failed read, as a home that drops the poison of stored
+  // stand-in data would send it.
+  always_comb begin
+    hn_rn_dat = core_dat_out;
+`ifdef LHN_FAULT_POISON_LOST
+    for (int p = 0; p < NUM_REQ_PORTS; p++) begin
+      if (!core_dat_out[p].resp_err) hn_rn_dat[p].poison = 1'b0;
+    end
+`endif
+  end
+
+  // Memory writes. LHN_FAULT_STAND_IN_DATA sets bit 0 of every all-zero
+  // write beat, as a home whose stand-in for missing owner data is not zero
+  // would write it.
+  always_comb begin
+    hn_mem_w = core_mem_w;
+`ifdef LHN_FAULT_STAND_IN_DATA
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (core_mem_w[s].data == '0) hn_mem_w[s].data[0] = 1'b1;
+    end
+`endif
+  end
+
+  // I/O read data. LHN_FAULT_IO_STALE returns, for a beat address read
+  // before, the data of its first read, as a home that served I/O reads
+  // from a stale copy would. Bursts are taken as INCR with 32-byte beats.
+  logic [AXI_ADDR_WIDTH-1:0] read_addr_q[int][$];
+  int                        read_beat  [int];
+  logic [AXI_DATA_WIDTH-1:0] first_data [logic [AXI_ADDR_WIDTH-1:0]];
+  logic [AXI_ADDR_WIDTH-1:0] beat_addr;
+
+  always_comb begin
+    hn_io_r   = core_io_r;
+    beat_addr = '0;
+    if (read_addr_q.exists(int'(core_io_r.id)) && read_addr_q[int'(core_io_r.id)].size() > 0) begin
+      beat_addr = (read_addr_q[int'(core_io_r.id)][0] & ~AXI_ADDR_WIDTH'(31)) +
+                  AXI_ADDR_WIDTH'(32 * (read_beat.exists(int'(core_io_r.id)) ? read_beat[int'(core_io_r.id)] : 0));
+    end
+`ifdef LHN_FAULT_IO_STALE
+    if (hn_io_r_valid && first_data.exists(beat_addr)) hn_io_r.data = first_data[beat_addr];
+`endif
+  end
+
+  always @(posedge clk) begin
+    if (io_hn_ar_valid && hn_io_ar_ready) read_addr_q[int'(io_hn_ar.id)].push_back(io_hn_ar.addr);
+    if (hn_io_r_valid && io_hn_r_ready) begin
+      if (!first_data.exists(beat_addr)) first_data[beat_addr] = core_io_r.data;
+      if (core_io_r.last) begin
+        void'(read_addr_q[int'(core_io_r.id)].pop_front());
+        read_beat[int'(core_io_r.id)] = 0;
+      end else begin
+        read_beat[int'(core_io_r.id)] = (read_beat.exists(int'(core_io_r.id)) ? read_beat[int'(core_io_r.id)] : 0) + 1;
+      end
+    end
+  end
+
+endmodule
