@@ -67,6 +67,7 @@ class lhn_ref_home;
   int           max_retries;
   int           port_errors;
   longint       io_owner_checks;
+  longint       io_dirty_checks;
   longint       completions;
   longint       last_progress;
 
@@ -1118,38 +1119,69 @@ class lhn_ref_home;
     return op;
   endfunction
 
-  // Bytes of one I/O read beat must be legal for the line during the read
+  // Bytes of one I/O read beat must be legal for the line during the read.
+  // While a tracked copy holds the line dirty, the value at home is stale
+  // and only the copy's values are legal.
   function void io_read_bytes(lhn_io_rop op, bit [63:0] mask, lhn_line_t data, bit slverr);
     lhn_ref_line  rec;
     lhn_ref_value legal[$];
     lhn_ref_value now_values[$];
+    lhn_ref_value owner_values[$];
     bit           ok;
     int           first;
+    int           dirty;
+    bit           stale;
     rec   = get_line(op.line);
+    stale = 1'b0;
     if (lhn_trace::on(op.line)) begin
       lhn_trace::note(op.line, $sformatf("I/O read burst %0d bytes %016h %0128h%0s", op.burst, mask, data,
                                          slverr ? " SLVERR" : ""));
     end
 
-    // Owner's data
-    if (!op.owner_seen && chk != null) begin
-      op.owner_seen = 1'b1;
-      op.owned      = chk.dirty_through(op.line, op.start, op.owner_values);
+    // Dirty copies
+    dirty = (chk != null) ? chk.dirty_window(op.line, op.start, owner_values) : -1;
+    if (!op.owner_seen) begin
+      op.owner_seen   = 1'b1;
+      op.owned        = dirty == 2;
+      op.owner_values = owner_values;
     end
     if (op.owned) begin
       io_read_owned(op, mask, data, slverr);
       return;
     end
 
+    // Values at home, left out where a dirty copy had taken the line over
+    // for the whole time that they were current during the read
     first = 0;
     foreach (rec.past_cycle[i]) if (rec.past_cycle[i] < op.start) first = i;
-    for (int i = first; i < rec.past.size(); i++) legal.push_back(rec.past[i]);
+    for (int i = first; i < rec.past.size(); i++) begin
+      longint from_cycle;
+      longint to_cycle;
+      from_cycle = (rec.past_cycle[i] > op.start) ? rec.past_cycle[i] : op.start;
+      to_cycle   = lhn_clock::now;
+      for (int k = i + 1; k < rec.past.size(); k++) begin
+        if (rec.past_cycle[k] > rec.past_cycle[i]) begin
+          to_cycle = rec.past_cycle[k];
+          break;
+        end
+      end
+      if (dirty < 0 || chk.home_current(op.line, rec.past_cycle[i], from_cycle, to_cycle)) begin
+        legal.push_back(rec.past[i]);
+      end else begin
+        stale = 1'b1;
+      end
+    end
+    foreach (owner_values[i]) legal.push_back(owner_values[i]);
+    if (stale) io_dirty_checks++;
+
     // An I/O write whose snoops have been answered may land before the
     // reference sees it end, because its data write sends no message
-    expanded(rec, rec.view.sf == SF_I || (rec.act != null && rec.act.kind inside {AK_IO_WRITE, AK_UNKNOWN}),
-             now_values);
-    landed_over_owner(rec, now_values);
-    foreach (now_values[i]) legal.push_back(now_values[i]);
+    if (dirty < 0 || !chk.dirty_now(op.line)) begin
+      expanded(rec, rec.view.sf == SF_I || (rec.act != null && rec.act.kind inside {AK_IO_WRITE, AK_UNKNOWN}),
+               now_values);
+      landed_over_owner(rec, now_values);
+      foreach (now_values[i]) legal.push_back(now_values[i]);
+    end
     foreach (op.once_values[i]) legal.push_back(op.once_values[i]);
     ok = 1'b0;
     if (slverr) begin
@@ -1162,8 +1194,9 @@ class lhn_ref_home;
       if ((legal[i].poison & ~legal[i].unknown) == 0 && legal[i].matches_bytes(data, mask)) ok = 1'b1;
     end
     if (!ok) begin
-      fail($sformatf("I/O read of line %0s returned %0s on bytes %016h, which the line never held during the read; last value %0s",
-                     lhn_addr_str(op.line), lhn_line_str(data), mask, rec.home[0].str()));
+      fail($sformatf("I/O read of line %0s returned %0s on bytes %016h, which the line never held during the read; last value %0s%0s",
+                     lhn_addr_str(op.line), lhn_line_str(data), mask, rec.home[0].str(),
+                     stale ? " at home, with values that dirty copies had made stale left out" : ""));
     end
   endfunction
 
@@ -2319,7 +2352,8 @@ class lhn_ref_home;
     $display("reference home: %0d requests, %0d retries, %0d grants, %0d resends, most retries of one request %0d, port errors %0d",
              serial, retries, grants, resends, max_retries, port_errors);
     $display("outcome rows:%0s", text);
-    $display("I/O read beats checked against a dirty owner: %0d", io_owner_checks);
+    $display("I/O read beats checked against a dirty owner throughout the read: %0d, with a stale value at home left out: %0d",
+             io_owner_checks, io_dirty_checks);
   endfunction
 
 endclass

@@ -219,6 +219,7 @@ class lhn_rn_model;
   // a CLEAN answered from I
   function void drop_silently(lhn_laddr_t line);
     set_state(line, CS_I, "dropped silently");
+    chk.forget_dirty(line);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -489,6 +490,7 @@ class lhn_rn_model;
     bit          to_home;
     bit          fwd;
     bit          expected;
+    bit          lost;
     lhn_rspi_t   rsp;
     lhn_rn_line  l;
     line      = s.msg.line_addr;
@@ -498,6 +500,7 @@ class lhn_rn_model;
     fwd       = 1'b0;
     fwd_state = CS_S;
     expected  = 1'b1;
+    lost      = 1'b0;
     snoops++;
     case (s.msg.opcode)
       SNP_FWD_SHARED: begin
@@ -553,6 +556,7 @@ class lhn_rn_model;
       fwd     = 1'b0;
       to_home = 1'b0;
       next    = CS_I;
+      lost    = 1'b1;
     end
 
     // Answer errors of the protocol error tests
@@ -590,6 +594,7 @@ class lhn_rn_model;
       end
     end
     if (next != state) set_state(line, next, $sformatf("port %0d answers %0s", port, s.msg.opcode.name()));
+    if (lost) chk.forget_dirty(line);
     rsp              = '0;
     rsp.opcode       = RSPI_SNP_RESP;
     rsp.htid         = s.msg.htid;

@@ -11,11 +11,18 @@ class lhn_sc_line;
   bit                     has_value;
   bit [NUM_REQ_PORTS-1:0] untracked;
 
-  // Values held by a tracked dirty copy since dirty_since, or -1
-  longint                 dirty_since;
+  // Values held by tracked dirty copies, each from its cycle until its end
+  // (-1 while current), the closed spans in which such a copy existed, the
+  // start of the open span or -1, and the cycle from which this history is
+  // complete
   lhn_line_t              dirty_value[$];
   bit [1:0]               dirty_poison[$];
   longint                 dirty_cycle[$];
+  longint                 dirty_until[$];
+  longint                 span_start[$];
+  longint                 span_end[$];
+  longint                 dirty_since;
+  longint                 known_since;
 
   function new();
     foreach (st[p]) st[p] = CS_I;
@@ -23,6 +30,7 @@ class lhn_sc_line;
     has_value   = 1'b0;
     untracked   = '0;
     dirty_since = -1;
+    known_since = 0;
   endfunction
 endclass
 
@@ -75,6 +83,7 @@ class lhn_serial_checker;
     rec.evicting[port]  = 1'b1;
     rec.untracked[port] = 1'b1;
     note_dirty(rec);
+    forget_dirty(line);
   endfunction
 
   // The latest value becomes the home value after a lost copy, or unknown
@@ -97,53 +106,117 @@ class lhn_serial_checker;
   // ---------------------------------------------------------------------------
 
   // A copy in M or O that the home still tracks holds the line's only
-  // current value, and its values are kept until no such copy is left
+  // current value
   function void note_dirty(lhn_sc_line rec);
     bit dirty;
     dirty = 1'b0;
     foreach (rec.st[p]) if ((rec.st[p] == CS_M || rec.st[p] == CS_O) && !rec.untracked[p]) dirty = 1'b1;
     if (!dirty || !rec.has_value) begin
-      rec.dirty_since = -1;
-      rec.dirty_value.delete();
-      rec.dirty_poison.delete();
-      rec.dirty_cycle.delete();
-      return;
-    end
-    if (rec.dirty_since < 0) rec.dirty_since = lhn_clock::now;
-    if (rec.dirty_value.size() == 0 || rec.dirty_value[$] != rec.value || rec.dirty_poison[$] != rec.poison) begin
-      rec.dirty_value.push_back(rec.value);
-      rec.dirty_poison.push_back(rec.poison);
-      rec.dirty_cycle.push_back(lhn_clock::now);
+      if (rec.dirty_since >= 0) begin
+        rec.span_start.push_back(rec.dirty_since);
+        rec.span_end.push_back(lhn_clock::now);
+        if (rec.dirty_until.size() > 0 && rec.dirty_until[$] < 0) rec.dirty_until[$] = lhn_clock::now;
+        rec.dirty_since = -1;
+      end
+    end else begin
+      if (rec.dirty_since < 0) rec.dirty_since = lhn_clock::now;
+      if (rec.dirty_value.size() == 0 || rec.dirty_until[$] >= 0 || rec.dirty_value[$] != rec.value ||
+          rec.dirty_poison[$] != rec.poison) begin
+        if (rec.dirty_until.size() > 0 && rec.dirty_until[$] < 0) rec.dirty_until[$] = lhn_clock::now;
+        rec.dirty_value.push_back(rec.value);
+        rec.dirty_poison.push_back(rec.poison);
+        rec.dirty_cycle.push_back(lhn_clock::now);
+        rec.dirty_until.push_back(-1);
+      end
     end
 
-    // Older values are dropped, and a read begun before the first value
-    // kept is then checked as one that met no dirty copy
+    // Older history is dropped, and a read begun before the history kept
+    // is then checked as one that met no dirty copy
     while (rec.dirty_value.size() > 256) begin
+      if (rec.dirty_until[0] > rec.known_since) rec.known_since = rec.dirty_until[0];
       void'(rec.dirty_value.pop_front());
       void'(rec.dirty_poison.pop_front());
       void'(rec.dirty_cycle.pop_front());
-      rec.dirty_since = rec.dirty_cycle[0];
+      void'(rec.dirty_until.pop_front());
+    end
+    while (rec.span_start.size() > 64) begin
+      if (rec.span_end[0] > rec.known_since) rec.known_since = rec.span_end[0];
+      void'(rec.span_start.pop_front());
+      void'(rec.span_end.pop_front());
     end
   endfunction
 
-  // Whether a tracked copy has held the line dirty from before the given
-  // cycle until now, and the values it held from that cycle on
-  function bit dirty_through(lhn_laddr_t line, longint start, ref lhn_ref_value values[$]);
+  // How a tracked dirty copy held the line from the given cycle until now:
+  // -1 when the history does not reach back that far, 0 never, 1 in part
+  // and 2 throughout. The values that such copies held in that time are
+  // returned.
+  function int dirty_window(lhn_laddr_t line, longint start, ref lhn_ref_value values[$]);
     lhn_sc_line rec;
-    int         first;
+    int         status;
     values.delete();
-    if (!lines.exists(line)) return 1'b0;
+    if (!lines.exists(line)) return 0;
     rec = lines[line];
-    if (rec.dirty_since < 0 || rec.dirty_since >= start) return 1'b0;
-    first = 0;
-    foreach (rec.dirty_cycle[i]) if (rec.dirty_cycle[i] <= start) first = i;
-    for (int i = first; i < rec.dirty_value.size(); i++) begin
+    if (start <= rec.known_since) return -1;
+    foreach (rec.dirty_value[i]) begin
       lhn_ref_value value;
+      if (rec.dirty_until[i] >= 0 && rec.dirty_until[i] < start) continue;
       value = new(rec.dirty_value[i]);
       for (int b = 0; b < BEATS_PER_LINE; b++) value.poison[b*4+:4] = {4{rec.dirty_poison[i][b]}};
       values.push_back(value);
     end
+    if (rec.dirty_since >= 0 && rec.dirty_since < start) status = 2;
+    else if (values.size() > 0) status = 1;
+    else status = 0;
+    return status;
+  endfunction
+
+  // Dirty data that never reaches home leaves the value at home current
+  // again, so the spans before it no longer rule that value out
+  function void forget_dirty(lhn_laddr_t line);
+    lhn_sc_line rec;
+    rec = get(line);
+    rec.dirty_value.delete();
+    rec.dirty_poison.delete();
+    rec.dirty_cycle.delete();
+    rec.dirty_until.delete();
+    rec.span_start.delete();
+    rec.span_end.delete();
+    rec.known_since = lhn_clock::now;
+    if (rec.dirty_since >= 0) begin
+      rec.dirty_since = -1;
+      note_dirty(rec);
+    end
+  endfunction
+
+  // Whether a value that became current at home in cycle since can still
+  // be the line's value in some cycle from first to last. It cannot inside
+  // a span of a dirty copy, nor once such a span has begun after it, since
+  // the copy's data then reaches home only as a new value.
+  function bit home_current(lhn_laddr_t line, longint since, longint first, longint last);
+    lhn_sc_line rec;
+    longint     limit;
+    if (!lines.exists(line)) return 1'b1;
+    rec   = lines[line];
+    limit = last;
+    foreach (rec.span_start[i]) if (rec.span_start[i] > since && rec.span_start[i] < limit) limit = rec.span_start[i];
+    if (rec.dirty_since > since && rec.dirty_since < limit) limit = rec.dirty_since;
+    if (limit < first) return 1'b0;
+    return clean_at(line, first, limit);
+  endfunction
+
+  // Whether some cycle from first to last is outside every span in which a
+  // tracked dirty copy held the line. Spans are taken as open at both ends.
+  function bit clean_at(lhn_laddr_t line, longint first, longint last);
+    lhn_sc_line rec;
+    if (!lines.exists(line)) return 1'b1;
+    rec = lines[line];
+    if (rec.dirty_since >= 0 && rec.dirty_since < first) return 1'b0;
+    foreach (rec.span_start[i]) if (rec.span_start[i] < first && rec.span_end[i] > last) return 1'b0;
     return 1'b1;
+  endfunction
+
+  function bit dirty_now(lhn_laddr_t line);
+    return lines.exists(line) && lines[line].dirty_since >= 0;
   endfunction
 
   // Ports holding the line dirty, for messages

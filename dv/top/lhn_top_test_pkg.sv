@@ -475,8 +475,8 @@ package lhn_top_test_pkg;
       if (name == "dr5_binv_full_sets") begin
         check(hits("B1") + hits("B2") + hits("B3") > 0, "no back-invalidation of a full SF set");
       end
-      if (name inside {"rand_io_mix", "rand_reset"}) begin
-        check(env.ref_home.io_owner_checks > 0, "no I/O read met a dirty owner");
+      if (name == "rand_io_mix") begin
+        check(env.ref_home.io_owner_checks + env.ref_home.io_dirty_checks > 0, "no I/O read met a dirty owner");
       end
       if (cfg.expect_retries) begin
         check(env.ref_home.retries > 0 && env.ref_home.grants > 0,

@@ -205,6 +205,11 @@
       release_line(line);
     endtask
 
+    function string answer_str(lhn_rn_op o);
+      return $sformatf("%0s%0s state %0s poison %02b resp_err %02b data %0s", o.str(), o.got_error ? " with ERROR" : "",
+                       o.rstate.name(), o.rpoison, o.rerr, lhn_line_str(o.rdata));
+    endfunction
+
     // The next answer of a port to a snoop of the given opcode reports the
     // given state
     function void bad_answer(int port, lhn_snp_opcode_e op, logic [2:0] state);
@@ -238,7 +243,7 @@
       expect_row("R9", prior);
       check(env.rn[1].bad_state_left == 0, "FWD_UNIQUE answered S: no FWD_UNIQUE reached port 1");
       check(!o.got_error && o.rstate == CS_M && o.rdata == owned && o.rpoison == 0,
-            $sformatf("FWD_UNIQUE answered S: read answered %0s", o.str()));
+            $sformatf("FWD_UNIQUE answered S: read answered %0s", answer_str(o)));
       snoop_error_after("FWD_UNIQUE answered S", 1, PERR_BAD_SNP_STATE, 1, line, int'(OP_RD_UNIQUE), '0, base);
       case_row("R9", 2, OP_RD_UNIQUE, line);
       release_line(line);
@@ -253,7 +258,7 @@
       run_op(2, OP_RD_UNIQUE, line, o);
       expect_row("R7", prior);
       check(!o.got_error && o.rstate == CS_M && o.rdata == owned,
-            $sformatf("FWD_UNIQUE answered 6: read answered %0s", o.str()));
+            $sformatf("FWD_UNIQUE answered 6: read answered %0s", answer_str(o)));
       snoop_error_after("FWD_UNIQUE answered 6", 1, PERR_BAD_SNP_STATE, 1, line, int'(OP_RD_UNIQUE), '0, base);
       case_row("R9", 3, OP_RD_UNIQUE, line);
       release_line(line);
@@ -271,7 +276,7 @@
       o = env.rn[4].issue_write(line, 1'b0, data, be);
       env.wait_op(o);
       expect_row("W4", prior);
-      check(!o.got_error, $sformatf("INV_DATA answered M: write answered %0s", o.str()));
+      check(!o.got_error, $sformatf("INV_DATA answered M: write answered %0s", answer_str(o)));
       check(env.rn[1].state_of(line) == CS_I, "INV_DATA answered M: the holder kept its copy");
       snoop_error_after("INV_DATA answered M", 1, PERR_BAD_SNP_STATE, 1, line, int'(OP_WR_UNIQUE_PTL), '0, base);
       prior = hits("R1");
@@ -292,7 +297,7 @@
       run_op(2, OP_RD_UNIQUE, line, o);
       expect_row("R8", prior);
       check(!o.got_error && o.rstate == CS_M && o.rdata == owned && o.rpoison == 0,
-            $sformatf("INV_DATA answered 7: read answered %0s", o.str()));
+            $sformatf("INV_DATA answered 7: read answered %0s", answer_str(o)));
       snoop_error_after("INV_DATA answered 7", 1, PERR_BAD_SNP_STATE, 1, line, int'(OP_RD_UNIQUE), '0, base);
       case_row("R9", 4, OP_RD_UNIQUE, line);
       release_line(line);
@@ -315,7 +320,7 @@
       snoop_error_after("ONCE answered S", 1, PERR_BAD_SNP_STATE, 1, line, int'(OP_READ_ONCE), '0, base);
       run_op(2, OP_RD_SHARED, line, o);
       check(!o.got_error && o.rstate == CS_S && o.rdata == owned,
-            $sformatf("ONCE answered S: later read answered %0s", o.str()));
+            $sformatf("ONCE answered S: later read answered %0s", answer_str(o)));
       release_line(line);
 
       // CLEAN answered M, row C3: the data goes to memory and the holder is
@@ -333,7 +338,7 @@
                         32'(1) << NUM_ERR_CLASSES, base);
       run_op(2, OP_RD_SHARED, line, o);
       check(!o.got_error && o.rstate == CS_S && o.rdata == owned,
-            $sformatf("CLEAN answered M: later read answered %0s", o.str()));
+            $sformatf("CLEAN answered M: later read answered %0s", answer_str(o)));
       release_line(line);
     endtask
 
@@ -410,7 +415,8 @@
       check(env.rn[1].state_of(line) == CS_I && env.rn[2].state_of(line) == CS_I,
             "C2: a holder kept its copy through row R6");
       check(!o.got_error && o.rdata == '0 && o.rpoison == 2'b00 && o.rerr == 2'b00 && o.rstate == CS_E,
-            $sformatf("C2: line read back from memory as %0s, expected zero data without poison in E", o.str()));
+            $sformatf("C2: line read back from memory as %0s poison %02b resp_err %02b state %0s, expected zero data without poison in E",
+                      lhn_line_str(o.rdata), o.rpoison, o.rerr, o.rstate.name()));
       release_line(line);
 
       // Both errors in one answer, row R8: two events, captured as
