@@ -16,7 +16,10 @@ Present state
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators on the RTL as
-shipped, and no test is marked ``known``. The three swept seeds that failed
+shipped, and no test is marked ``known``. The three tests added with the
+dirty-owner check of I/O reads (io_read_dirty_owner, perr_bad_snp_state_b
+and perr_owner_no_data_b) have passed in the second simulator, and their
+Verilator run had not ended when this list was written. The three swept seeds that failed
 before (rand_io_mix_s1001, rand_reset_s1001 and rand_maint_s12) failed on two
 faults of the reference model, which are fixed (issue 16). The read data that
 rand_io_mix_s1001 once returned in the second simulator came from an I/O
@@ -124,44 +127,59 @@ each.
    * - 6
      - Some RAS outcomes are checked by unit benches only
      - At the top level, err_two_sf_ways counts two SF ways in error in one
-       read, perr_bad_snp_state covers BAD_SNP_STATE on FWD_SHARED and INV,
-       and perr_owner_no_data covers OWNER_NO_DATA in rows R8, W3, A3 and
-       I2. Several tag ways or data words in error in one read,
-       BAD_SNP_STATE on FWD_UNIQUE, INV_DATA, ONCE and CLEAN, an answer with
-       both errors, and OWNER_NO_DATA in rows B2 and C2 are checked by the
-       snoop, data array and configuration benches only. In row C2 the
-       owner keeps an S copy whose data differs from the poisoned line at
-       home, which the requester model does not yet allow for.
+       read, perr_bad_snp_state and perr_bad_snp_state_b cover
+       BAD_SNP_STATE on every snoop (FWD_SHARED, FWD_UNIQUE, INV, INV_DATA,
+       ONCE and CLEAN), and perr_owner_no_data and perr_owner_no_data_b
+       cover OWNER_NO_DATA in rows R8, W3, A3, B2, I2 and C2 and one answer
+       with both errors. Several tag ways or data words in error in one
+       read are checked by the data array and configuration benches only.
+       BAD_SNP_STATE is run at the top level in one row per snoop, not in
+       every row that sends the snoop. The reference model takes a ONCE or
+       CLEAN answer whose state was replaced by O as leaving the holder in
+       O, which the specification implies but does not state for rows O3
+       and C3.
    * - 7
-     - The testbench checks some RAS fields for consistency only
+     - The testbench checks some RAS fields for consistency only, where the
+       specification leaves them free
      - The injected syndromes, the MEM_READ and POISON_WR event units and
-       the capture of an illegal I/O burst are checked exactly, but the
-       pass that first reads an injected entry is not. The error class tests
-       accept either of two candidate readers for the capture's ADDR and
-       PORT. The specification leaves free which SLC way a line takes, so
-       the SLC way of a capture is checked only against other fields.
-       rand_errors bounds the counts of SF and tag injections from below
-       only, because a corrected entry is counted on every pass that reads
-       its set until its way is written. It gives data injections no bound,
-       because a corrupted word can be overwritten whole, or dropped with a
-       clean victim, without a read. The injections made are taken from
-       PENDING before the next arming, so one made in the few cycles
+       the capture of an illegal I/O burst are checked exactly. The
+       specification says that an injected entry is first read by the next
+       pass that reads its set, which can be the completion pass of the
+       transaction that wrote it, but it does not say which rows make a
+       completion pass besides those with snoops that leave no holder and
+       the forwarded reads. The error class tests therefore accept either
+       of two candidate readers for the capture's ADDR and PORT. The
+       specification leaves free which SLC way a line takes, so the SLC way
+       of a capture is checked only against other fields. rand_errors
+       bounds the counts of SF and tag injections from below only, because
+       a corrected entry is counted on every pass that reads its set until
+       its way is written. It gives data injections no bound, because the
+       specification lets a corrupted word be overwritten whole, or dropped
+       with a clean victim, without a read. The injections made are taken
+       from PENDING before the next arming, so one made in the few cycles
        between that read and the write is not counted. Double-bit
        injections are made by the directed error tests only. Under random
-       traffic an SF or tag one is fatal and needs a reset, and a data one
-       poisons a word of a line that the reference model cannot name.
+       traffic an SF or tag one is fatal and the specification requires a
+       reset after it. A data one has an outcome that the specification
+       fixes (the word is returned poisoned until it is written), but no
+       port shows which word of which line took it until it is read, so the
+       reference model would have to accept poison on any word of the
+       armed slices. That was not done.
    * - 8
-     - The register tests check some values of an injection loosely
+     - The register tests check some values of an injection loosely, where
+       the specification leaves them free
      - reg_inject counts at least one event for a single-bit injection and
        exactly one for a double-bit one, because a corrected entry is
        counted by every pass that reads its set, the writer's own later
        passes included. It accepts either candidate reader in the SF and tag
-       captures and leaves the SLC way of tag and data captures unchecked.
-       After a double-bit SF or tag injection it runs one read of the lost
-       line and then resets the block, as the specification requires.
-       reg_irq checks ``hn_irq`` exactly one cycle after each register
-       write, but after an event only within the 16 cycles in which the
-       event must be logged.
+       captures, because the specification does not say whether the
+       writer's own row makes a completion pass (issue 7), and leaves the
+       SLC way of tag and data captures unchecked, because the way a line
+       takes is free. After a double-bit SF or tag injection it runs one
+       read of the lost line and then resets the block, as the
+       specification requires. reg_irq checks ``hn_irq`` exactly one cycle
+       after each register write, but after an event only within the 16
+       cycles in which the event must be logged.
    * - 9
      - sf_free_claim_rows does not tell a way freed at lookup from one
        freed in the completion pass
@@ -253,14 +271,20 @@ each.
        served was accepted with its holder left out, and a resent eviction
        was ranked as if it had no place in the order.
    * - 17
-     - An I/O read is not checked against the owner's data while a core
-       holds the line dirty
-     - The reference accepts the bytes of an I/O read when they match any
-       value that the line held at home from the read's acceptance on. While
-       an owner holds the line dirty that value is stale, so a READ_ONCE
-       that returned it instead of the owner's data (rows O2 and O3) would
-       not be flagged. Found by reasoning, not run. maint_held_io_read and
-       binv_held_io_read check their own reads' data exactly.
+     - An I/O read is checked against a dirty copy's values only through
+       the requester models' view of the copy
+     - The reference keeps the spans in which a tracked copy held a line in
+       M or O and that copy's values, as the requester models record them.
+       An I/O read that begins under such a copy and still meets it at its
+       first beat is checked against the owner's values exactly (rows O2
+       and O3), which io_read_dirty_owner runs for both rows. Any other I/O
+       read may return a value at home only while no dirty copy has made it
+       stale, and rand_io_mix must make at least one such exclusion. A span
+       begins when the copy is filled or first stored, which is after the
+       home granted it, so in the cycles between the grant and the fill the
+       value at home is still accepted. The home serves no READ_ONCE of the
+       line in those cycles, so only a home that broke the line's order
+       could return it there unflagged. Found by reasoning, not run.
    * - 18
      - The port budgets of a unit's layout are counted from the clock port,
        not from the clock at the unit's flops

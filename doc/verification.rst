@@ -77,6 +77,22 @@ The components of the top-level testbench are given in the following table.
 Bound checker modules carry the RTL's concurrent assertions on handshakes,
 FIFOs and invariants, and are compiled into every test.
 
+The serialization checker also keeps the spans in which a copy in M or O
+that the home still tracks held a line, and the values of such copies, from
+the requester models' fills and stores. An I/O read that begins while such
+a copy holds the line, and is still held so at its first beat, must have
+been served by a ONCE to that owner (rows O2 and O3). Its beats are then
+checked against the owner's values alone, all beats of the line against
+one of them, and SLVERR is accepted only after a ONCE answered without
+data or for a poisoned copy. Any other I/O read is checked against the
+values of dirty copies during the read and against the values at home,
+less those that a dirty copy had made stale for the whole time they were
+current during the read. A value at home is stale inside a span and after
+a span that began once it was current, because the copy's data reaches
+home only as a new value. A copy whose dirty data never reaches home (a
+snoop answered without data by the requester model's error modes, a line
+dropped silently, or an SF entry lost) clears the spans of its line.
+
 A run with ``+trace_line=`` and one or more byte addresses, separated by
 commas, prints every message of those lines at the requester ports, the I/O
 port and the memory masters, with the reference model's values and commits
@@ -443,6 +459,21 @@ message changes no line. The tests are given in the following table.
      - OWNER_NO_DATA in rows R8, W3, A3 and I2, with the poisoned stand-in
        data read back
      - passes
+   * - perr_bad_snp_state_b
+     - BAD_SNP_STATE on FWD_UNIQUE (answered S in row R9 and 6 in row R7),
+       INV_DATA (answered M in row W4 and 7 in row R8), ONCE (answered S in
+       row O3) and CLEAN (answered M in row C3). The read, write or I/O read
+       must carry the holder's data, and a later request relies on the
+       replacement state.
+     - passes in the second simulator
+   * - perr_owner_no_data_b
+     - OWNER_NO_DATA in row B2, where the back-invalidated line reads back
+       poisoned from the SLC, and in row C2, where memory takes zero data
+       (POISON_WR), both holders keep S copies and a later RD_UNIQUE (row
+       R6) invalidates both and reads zero without poison. One INV_DATA
+       answer in row R8 with both errors adds two to PROTO_COUNT and
+       ERR_COUNT and is captured as BAD_SNP_STATE.
+     - passes in the second simulator
 
 Registers and RAS
 -----------------
@@ -628,6 +659,13 @@ The I/O port tests are given in the following table.
        is held back, and a seventeenth line is read. The line whose owner
        is invalidated is read over the I/O port, with the same checks.
      - passes
+   * - io_read_dirty_owner
+     - I/O reads of a line held in M (row O3) and in O with a sharer (row
+       O2), after an earlier I/O read has left the stale value in memory.
+       Each read must return the owner's data exactly, both beats must be
+       checked by the reference against the owner's values, and the owner
+       keeps its copy and state.
+     - passes in the second simulator
 
 Reset
 -----
@@ -682,7 +720,9 @@ flops started from random values. They are given in the following table.
      - Many lines of one SLC set and one SF set
      - passes
    * - rand_io_mix
-     - Requester and I/O traffic on shared lines
+     - Requester and I/O traffic on shared lines. At least one I/O read
+       beat must be checked against a dirty owner alone or with a stale
+       value at home left out.
      - passes
    * - rand_errors
      - Memory errors and ECC injection under traffic. After a readback of
@@ -1465,6 +1505,43 @@ constant 1 in the HTID table's beat count) was proved equivalent this way,
 with every partition of the module proved in one run of 8 minutes 41
 seconds on a loaded machine. The same job failed on a copy with the
 constant changed to 2. These jobs are not part of CI.
+
+Port faults
+-----------
+
+Tests whose case no one-line mutant of a unit reaches are also run on a copy
+with a fault at the block's ports. ``dv/faults/run.sh FAULT TESTS SIM``
+copies the tree to ``build/faults/FAULT``, renames the block there and wraps
+it in ``dv/faults/lhn_top_fault.sv`` with the chosen fault. The bench's
+paths into the block and the cover bind are moved one level down in the
+copy, and the tests themselves are unchanged. These runs are not part of
+CI. The faults and their results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Fault
+     - Change at the ports
+     - Result in the second simulator
+   * - IO_STALE
+     - Each I/O read beat of an address read before returns the data of
+       that first read
+     - io_read_dirty_owner fails in both rows, on the reference's check
+       against the owner's values and on the test's own compare
+   * - SNP_STATE
+     - A state that FWD_UNIQUE, INV_DATA, ONCE or CLEAN does not allow is
+       replaced before the block sees the answer
+     - perr_bad_snp_state_b fails on PROTO_COUNT, ERR_STATUS, ERR_COUNT and
+       the capture. perr_owner_no_data_b fails on the answer with both
+       errors, which counts one.
+   * - POISON_LOST
+     - DAT out beats without resp_err lose their poison
+     - perr_owner_no_data_b fails on the B2 line read back without poison
+       and on the row R8 read of the answer with both errors
+   * - STAND_IN_DATA
+     - Bit 0 is set in every all-zero memory write beat
+     - perr_owner_no_data_b fails on the C2 line read back from memory
 
 Measured time
 -------------
