@@ -18,8 +18,10 @@ maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators on the RTL as
 shipped, and no test is marked ``known``. The three tests added with the
 dirty-owner check of I/O reads (io_read_dirty_owner, perr_bad_snp_state_b
-and perr_owner_no_data_b) have passed in the second simulator, and their
-Verilator run had not ended when this list was written. The three swept seeds that failed
+and perr_owner_no_data_b) passed in both simulators in runs of the touched
+tests, together with rand_io_mix, rand_io_mix_s1001, rand_reset and the
+directed I/O and snoop answer error tests, but have not yet been in a
+complete ``.ci/run``. The three swept seeds that failed
 before (rand_io_mix_s1001, rand_reset_s1001 and rand_maint_s12) failed on two
 faults of the reference model, which are fixed (issue 16). The read data that
 rand_io_mix_s1001 once returned in the second simulator came from an I/O

@@ -465,7 +465,7 @@ message changes no line. The tests are given in the following table.
        row O3) and CLEAN (answered M in row C3). The read, write or I/O read
        must carry the holder's data, and a later request relies on the
        replacement state.
-     - passes in the second simulator
+     - passes in both simulators, not yet in a CI run
    * - perr_owner_no_data_b
      - OWNER_NO_DATA in row B2, where the back-invalidated line reads back
        poisoned from the SLC, and in row C2, where memory takes zero data
@@ -473,7 +473,7 @@ message changes no line. The tests are given in the following table.
        R6) invalidates both and reads zero without poison. One INV_DATA
        answer in row R8 with both errors adds two to PROTO_COUNT and
        ERR_COUNT and is captured as BAD_SNP_STATE.
-     - passes in the second simulator
+     - passes in both simulators, not yet in a CI run
 
 Registers and RAS
 -----------------
@@ -665,7 +665,7 @@ The I/O port tests are given in the following table.
        Each read must return the owner's data exactly, both beats must be
        checked by the reference against the owner's values, and the owner
        keeps its copy and state.
-     - passes in the second simulator
+     - passes in both simulators, not yet in a CI run
 
 Reset
 -----
