@@ -66,6 +66,8 @@ class lhn_ref_home;
   int           resends;
   int           max_retries;
   int           port_errors;
+  longint       io_owner_checks;
+  longint       io_dirty_checks;
   longint       completions;
   longint       last_progress;
 
@@ -720,6 +722,7 @@ class lhn_ref_home;
       snp_errors.push_back(e);
       e = e.copy();
       sn.rsp.new_state = (sn.msg.opcode inside {SNP_FWD_SHARED, SNP_ONCE, SNP_CLEAN}) ? CS_O : CS_I;
+      sn.replaced      = 1'b1;
     end
     if (sn.msg.opcode inside {SNP_INV_DATA, SNP_CLEAN} && !sn.rsp.data_to_home && is_o_owner(sn.act, sn.line, port)) begin
       e.cause = PERR_OWNER_NO_DATA;
@@ -1116,27 +1119,69 @@ class lhn_ref_home;
     return op;
   endfunction
 
-  // Bytes of one I/O read beat must be legal for the line during the read
+  // Bytes of one I/O read beat must be legal for the line during the read.
+  // While a tracked copy holds the line dirty, the value at home is stale
+  // and only the copy's values are legal.
   function void io_read_bytes(lhn_io_rop op, bit [63:0] mask, lhn_line_t data, bit slverr);
     lhn_ref_line  rec;
     lhn_ref_value legal[$];
     lhn_ref_value now_values[$];
+    lhn_ref_value owner_values[$];
     bit           ok;
     int           first;
+    int           dirty;
+    bit           stale;
     rec   = get_line(op.line);
+    stale = 1'b0;
     if (lhn_trace::on(op.line)) begin
       lhn_trace::note(op.line, $sformatf("I/O read burst %0d bytes %016h %0128h%0s", op.burst, mask, data,
                                          slverr ? " SLVERR" : ""));
     end
+
+    // Dirty copies
+    dirty = (chk != null) ? chk.dirty_window(op.line, op.start, owner_values) : -1;
+    if (!op.owner_seen) begin
+      op.owner_seen   = 1'b1;
+      op.owned        = dirty == 2;
+      op.owner_values = owner_values;
+    end
+    if (op.owned) begin
+      io_read_owned(op, mask, data, slverr);
+      return;
+    end
+
+    // Values at home, left out where a dirty copy had taken the line over
+    // for the whole time that they were current during the read
     first = 0;
     foreach (rec.past_cycle[i]) if (rec.past_cycle[i] < op.start) first = i;
-    for (int i = first; i < rec.past.size(); i++) legal.push_back(rec.past[i]);
+    for (int i = first; i < rec.past.size(); i++) begin
+      longint from_cycle;
+      longint to_cycle;
+      from_cycle = (rec.past_cycle[i] > op.start) ? rec.past_cycle[i] : op.start;
+      to_cycle   = lhn_clock::now;
+      for (int k = i + 1; k < rec.past.size(); k++) begin
+        if (rec.past_cycle[k] > rec.past_cycle[i]) begin
+          to_cycle = rec.past_cycle[k];
+          break;
+        end
+      end
+      if (dirty < 0 || chk.home_current(op.line, rec.past_cycle[i], from_cycle, to_cycle)) begin
+        legal.push_back(rec.past[i]);
+      end else begin
+        stale = 1'b1;
+      end
+    end
+    foreach (owner_values[i]) legal.push_back(owner_values[i]);
+    if (stale) io_dirty_checks++;
+
     // An I/O write whose snoops have been answered may land before the
     // reference sees it end, because its data write sends no message
-    expanded(rec, rec.view.sf == SF_I || (rec.act != null && rec.act.kind inside {AK_IO_WRITE, AK_UNKNOWN}),
-             now_values);
-    landed_over_owner(rec, now_values);
-    foreach (now_values[i]) legal.push_back(now_values[i]);
+    if (dirty < 0 || !chk.dirty_now(op.line)) begin
+      expanded(rec, rec.view.sf == SF_I || (rec.act != null && rec.act.kind inside {AK_IO_WRITE, AK_UNKNOWN}),
+               now_values);
+      landed_over_owner(rec, now_values);
+      foreach (now_values[i]) legal.push_back(now_values[i]);
+    end
     foreach (op.once_values[i]) legal.push_back(op.once_values[i]);
     ok = 1'b0;
     if (slverr) begin
@@ -1149,9 +1194,43 @@ class lhn_ref_home;
       if ((legal[i].poison & ~legal[i].unknown) == 0 && legal[i].matches_bytes(data, mask)) ok = 1'b1;
     end
     if (!ok) begin
-      fail($sformatf("I/O read of line %0s returned %0s on bytes %016h, which the line never held during the read; last value %0s",
-                     lhn_addr_str(op.line), lhn_line_str(data), mask, rec.home[0].str()));
+      fail($sformatf("I/O read of line %0s returned %0s on bytes %016h, which the line never held during the read; last value %0s%0s",
+                     lhn_addr_str(op.line), lhn_line_str(data), mask, rec.home[0].str(),
+                     stale ? " at home, with values that dirty copies had made stale left out" : ""));
     end
+  endfunction
+
+  // A dirty copy that the home tracks held the line from before the read
+  // began, so the read met an owner or unique holder at the head of the
+  // line's order and was served by its ONCE (rows O2 and O3). Every beat of
+  // the line must carry one and the same value that the copy held during
+  // the read, and SLVERR needs a ONCE answered without data or a poisoned
+  // copy.
+  function void io_read_owned(lhn_io_rop op, bit [63:0] mask, lhn_line_t data, bit slverr);
+    lhn_ref_value keep[$];
+    string        text;
+    bit           ok;
+    io_owner_checks++;
+    if (slverr) begin
+      ok = op.once_failed;
+      foreach (op.owner_values[i]) if (op.owner_values[i].poison != 0) ok = 1'b1;
+      if (!ok) begin
+        fail($sformatf("I/O read of line %0s answered SLVERR while%0s held it dirty, with no error or poison",
+                       lhn_addr_str(op.line), chk.dirty_holders(op.line)));
+      end
+      return;
+    end
+    foreach (op.owner_values[i]) begin
+      if (op.owner_values[i].poison == 0 && op.owner_values[i].matches_bytes(data, mask)) keep.push_back(op.owner_values[i]);
+    end
+    if (keep.size() == 0) begin
+      text = "";
+      foreach (op.owner_values[i]) if (i < 4) text = {text, " ", op.owner_values[i].str()};
+      fail($sformatf("I/O read of line %0s returned %0s on bytes %016h, not the data of its dirty owner (%0s); expected one of%0s",
+                     lhn_addr_str(op.line), lhn_line_str(data), mask, chk.dirty_holders(op.line), text));
+      return;
+    end
+    op.owner_values = keep;
   endfunction
 
   function void io_read_end(int burst);
@@ -1487,7 +1566,7 @@ class lhn_ref_home;
       if (sn.msg.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE} && a.txn != null &&
           (int'(sn.msg.fwd_port) != a.txn.port || sn.msg.fwd_txn_id != a.txn.req.txn_id)) return 1'b0;
       if (sn.resp_seen) begin
-        if (!lhn_snoop_answer_ok(w.view.hv[p], sn.msg.opcode, sn.rsp, after) ) begin
+        if (!lhn_snoop_answer_ok(w.view.hv[p], sn.msg.opcode, sn.rsp, after, sn.replaced)) begin
           // A forward or ONCE answered without data is the snooped port's error
           if (sn.msg.opcode inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE, SNP_ONCE} &&
               !sn.rsp.forwarded && !sn.rsp.data_to_home) no_data_fwd = 1'b1;
@@ -1771,7 +1850,7 @@ class lhn_ref_home;
     lhn_hview_e after;
     after = HV_I;
     if (a.snoops[p] != null && a.snoops[p].resp_seen) begin
-      void'(lhn_snoop_answer_ok(w.view.hv[p], a.snoops[p].msg.opcode, a.snoops[p].rsp, after));
+      void'(lhn_snoop_answer_ok(w.view.hv[p], a.snoops[p].msg.opcode, a.snoops[p].rsp, after, a.snoops[p].replaced));
       if (a.snoops[p].rsp.new_state == CS_I) after = HV_I;
     end
     return after;
@@ -2273,6 +2352,8 @@ class lhn_ref_home;
     $display("reference home: %0d requests, %0d retries, %0d grants, %0d resends, most retries of one request %0d, port errors %0d",
              serial, retries, grants, resends, max_retries, port_errors);
     $display("outcome rows:%0s", text);
+    $display("I/O read beats checked against a dirty owner throughout the read: %0d, with a stale value at home left out: %0d",
+             io_owner_checks, io_dirty_checks);
   endfunction
 
 endclass
