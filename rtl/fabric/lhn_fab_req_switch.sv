@@ -5,34 +5,37 @@
 
 module lhn_fab_req_switch
   import lhn_pkg::*;
-(
+#(
+    parameter int PORTS  = NUM_PORTS,
+    parameter int SLICES = NUM_SLICES
+) (
     input logic clk,
     input logic rst_n,
 
     // One request head per port and slice
-    input  logic         [NUM_PORTS-1:0][NUM_SLICES-1:0] port_fab_req_valid,
-    input  lhn_req_msg_t [NUM_PORTS-1:0][NUM_SLICES-1:0] port_fab_req,
-    output logic         [NUM_PORTS-1:0][NUM_SLICES-1:0] fab_port_req_ready,
+    input  logic         [PORTS-1:0][SLICES-1:0] port_fab_req_valid,
+    input  lhn_req_msg_t [PORTS-1:0][SLICES-1:0] port_fab_req,
+    output logic         [PORTS-1:0][SLICES-1:0] fab_port_req_ready,
 
     // Slices
-    output logic         [NUM_SLICES-1:0] fab_slc_req_valid,
-    output lhn_req_msg_t [NUM_SLICES-1:0] fab_slc_req,
-    input  logic         [NUM_SLICES-1:0] slc_fab_req_ready
+    output logic         [SLICES-1:0] fab_slc_req_valid,
+    output lhn_req_msg_t [SLICES-1:0] fab_slc_req,
+    input  logic         [SLICES-1:0] slc_fab_req_ready
 );
 
   localparam int MsgWidth = $bits(lhn_req_msg_t);
 
-  logic         [NUM_SLICES-1:0][NUM_PORTS-1:0] head_valid;
-  lhn_req_msg_t [NUM_SLICES-1:0][NUM_PORTS-1:0] head;
-  logic         [NUM_SLICES-1:0][NUM_PORTS-1:0] head_pop;
-  logic         [NUM_SLICES-1:0]                out_ready;
+  logic         [SLICES-1:0][PORTS-1:0] head_valid;
+  lhn_req_msg_t [SLICES-1:0][PORTS-1:0] head;
+  logic         [SLICES-1:0][PORTS-1:0] head_pop;
+  logic         [SLICES-1:0]            out_ready;
 
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-    logic         [NUM_PORTS-1:0][STAMP_WIDTH-1:0] stamp;
-    logic         [NUM_PORTS-1:0]                  grant;
-    logic                                          grant_valid;
-    lhn_req_msg_t                                  out_in;
-    logic         [ MsgWidth-1:0]                  out_data;
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    logic         [   PORTS-1:0][STAMP_WIDTH-1:0] stamp;
+    logic         [   PORTS-1:0]                  grant;
+    logic                                         grant_valid;
+    lhn_req_msg_t                                 out_in;
+    logic         [MsgWidth-1:0]                  out_data;
 
     // -------------------------------------------------------------------------
     // Head registers
@@ -42,7 +45,7 @@ module lhn_fab_req_switch
     // sees a ready taken from flops, and the next head of a port is in place
     // the cycle after its predecessor leaves, so no younger head from another
     // port can slip ahead of it.
-    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    for (genvar port = 0; port < PORTS; port++) begin : g_port
       logic [MsgWidth-1:0] head_data;
 
       lhn_skid #(
@@ -67,7 +70,7 @@ module lhn_fab_req_switch
     // -------------------------------------------------------------------------
 
     lhn_fab_stamp_arb #(
-        .N(NUM_PORTS)
+        .N(PORTS)
     ) u_arb (
         .request    (head_valid[slice]),
         .stamp      (stamp),
@@ -78,7 +81,7 @@ module lhn_fab_req_switch
     // One-hot AND-OR select of the granted head
     always_comb begin
       out_in = '0;
-      for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int port = 0; port < PORTS; port++) begin
         out_in = out_in | (head[slice][port] & {MsgWidth{grant[port]}});
       end
     end

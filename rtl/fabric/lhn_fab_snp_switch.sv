@@ -6,41 +6,43 @@
 module lhn_fab_snp_switch
   import lhn_pkg::*;
 #(
-    parameter int QUEUE_DEPTH = 2
+    parameter int QUEUE_DEPTH = 2,
+    parameter int PORTS       = NUM_REQ_PORTS,
+    parameter int SLICES      = NUM_SLICES
 ) (
     input logic clk,
     input logic rst_n,
 
     // Slices
-    input  logic         [NUM_SLICES-1:0] slc_fab_snp_valid,
-    input  lhn_snp_msg_t [NUM_SLICES-1:0] slc_fab_snp,
-    output logic         [NUM_SLICES-1:0] fab_slc_snp_ready,
+    input  logic         [SLICES-1:0] slc_fab_snp_valid,
+    input  lhn_snp_msg_t [SLICES-1:0] slc_fab_snp,
+    output logic         [SLICES-1:0] fab_slc_snp_ready,
 
     // Requester ports
-    output logic     [NUM_REQ_PORTS-1:0] fab_port_snp_valid,
-    output lhn_snp_t [NUM_REQ_PORTS-1:0] fab_port_snp,
-    input  logic     [NUM_REQ_PORTS-1:0] port_fab_snp_ready
+    output logic     [PORTS-1:0] fab_port_snp_valid,
+    output lhn_snp_t [PORTS-1:0] fab_port_snp,
+    input  logic     [PORTS-1:0] port_fab_snp_ready
 );
 
-  localparam int SliceIndexWidth = $clog2(NUM_SLICES);
+  localparam int SliceIndexWidth = $clog2(SLICES);
 
   // Library cell outputs that the switch does not need are left open
   /* verilator lint_off PINCONNECTEMPTY */
 
-  logic         [   NUM_SLICES-1:0]                    head_valid;
-  lhn_snp_msg_t [   NUM_SLICES-1:0]                    head;
-  logic         [   NUM_SLICES-1:0]                    head_pop;
-  logic         [   NUM_SLICES-1:0][NUM_REQ_PORTS-1:0] sent_q;
-  logic         [   NUM_SLICES-1:0][NUM_REQ_PORTS-1:0] remaining;
-  logic         [   NUM_SLICES-1:0][NUM_REQ_PORTS-1:0] copy_sent;
-  logic         [NUM_REQ_PORTS-1:0][   NUM_SLICES-1:0] grant;
-  logic         [NUM_REQ_PORTS-1:0]                    out_ready;
+  logic         [SLICES-1:0]             head_valid;
+  lhn_snp_msg_t [SLICES-1:0]             head;
+  logic         [SLICES-1:0]             head_pop;
+  logic         [SLICES-1:0][ PORTS-1:0] sent_q;
+  logic         [SLICES-1:0][ PORTS-1:0] remaining;
+  logic         [SLICES-1:0][ PORTS-1:0] copy_sent;
+  logic         [ PORTS-1:0][SLICES-1:0] grant;
+  logic         [ PORTS-1:0]             out_ready;
 
   // ---------------------------------------------------------------------------
   // Slice queues
   // ---------------------------------------------------------------------------
 
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
     logic [$bits(lhn_snp_msg_t)-1:0] head_data;
 
     lhn_fifo #(
@@ -61,8 +63,8 @@ module lhn_fab_snp_switch
         .empty    ()
     );
 
-    assign head[slice]      = lhn_snp_msg_t'(head_data);
-    assign remaining[slice] = head_valid[slice] ? (head[slice].targets & ~sent_q[slice]) : '0;
+    assign head[slice] = lhn_snp_msg_t'(head_data);
+    assign remaining[slice] = head_valid[slice] ? (head[slice].targets[PORTS-1:0] & ~sent_q[slice]) : '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -71,21 +73,21 @@ module lhn_fab_snp_switch
 
   // Each port's copy goes through an output register with a skid entry, so
   // the snoop queues never wait on a port's ready in the same cycle
-  for (genvar port = 0; port < NUM_REQ_PORTS; port++) begin : g_port
-    logic     [      NUM_SLICES-1:0] request;
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    logic     [          SLICES-1:0] request;
     logic                            grant_valid;
     logic     [ SliceIndexWidth-1:0] grant_index;
     lhn_snp_t                        grant_snp;
     logic     [$bits(lhn_snp_t)-1:0] out_data;
 
     always_comb begin
-      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int slice = 0; slice < SLICES; slice++) begin
         request[slice] = remaining[slice][port];
       end
     end
 
     lhn_rr_arb #(
-        .N(NUM_SLICES)
+        .N(SLICES)
     ) u_arb (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -116,8 +118,8 @@ module lhn_fab_snp_switch
 
   // A head retires in the cycle its last copy goes
   always_comb begin
-    for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      for (int port = 0; port < NUM_REQ_PORTS; port++) begin
+    for (int slice = 0; slice < SLICES; slice++) begin
+      for (int port = 0; port < PORTS; port++) begin
         copy_sent[slice][port] = grant[port][slice] && out_ready[port];
       end
       head_pop[slice] = head_valid[slice] && ((remaining[slice] & ~copy_sent[slice]) == '0);
@@ -128,7 +130,7 @@ module lhn_fab_snp_switch
     if (!rst_n) begin
       sent_q <= '0;
     end else begin
-      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int slice = 0; slice < SLICES; slice++) begin
         if (head_pop[slice]) begin
           sent_q[slice] <= '0;
         end else begin
