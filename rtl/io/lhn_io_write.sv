@@ -6,7 +6,10 @@
 module lhn_io_write
   import lhn_pkg::*;
   import lhn_io_pkg::*;
-(
+#(
+    parameter int WRITES = IO_WRITES_MAX,
+    parameter int SLOTS  = IO_SLOTS
+) (
     input logic clk,
     input logic rst_n,
     input logic init_done,
@@ -51,22 +54,24 @@ module lhn_io_write
     output logic [PA_WIDTH-1:0] bad_burst_addr
 );
 
-  localparam int TableDepth = IO_WRITES_MAX;
-  localparam int PointerWidth = IO_TABLE_WIDTH + 1;
-  localparam int RingWidth = IO_SLOT_WIDTH + 1;
-  localparam int RamDepth = IO_SLOTS * BEATS_PER_LINE;
+  localparam int TableDepth = WRITES;
+  localparam int TableWidth = $clog2(WRITES);
+  localparam int SlotWidth = $clog2(SLOTS);
+  localparam int PointerWidth = TableWidth + 1;
+  localparam int RingWidth = SlotWidth + 1;
+  localparam int RamDepth = SLOTS * BEATS_PER_LINE;
   localparam int LineStrbWidth = BE_WIDTH * BEATS_PER_LINE;
   localparam int DatDepth = 4;
   localparam int DatCountWidth = $clog2(DatDepth + 1);
-  localparam int GrantDepth = IO_SLOTS;
+  localparam int GrantDepth = SLOTS;
 
   typedef struct packed {
-    logic [IO_SLOT_WIDTH-1:0] slot;
+    logic [SlotWidth-1:0] slot;
     logic [HTID_WIDTH-1:0]    htid;
   } grant_t;
 
   typedef struct packed {
-    logic [IO_SLOT_WIDTH-1:0]   slot;
+    logic [SlotWidth-1:0]   slot;
     logic [LINE_ADDR_WIDTH-1:0] line;
     lhn_opcode_e                opcode;
   } line_req_t;
@@ -95,9 +100,9 @@ module lhn_io_write
   logic          [           PA_WIDTH-1:0] w_addr;
   logic          [    LINE_ADDR_WIDTH-1:0] w_line_q;
   logic          [                    7:0] w_beat_q;
-  logic          [      IO_SLOT_WIDTH-1:0] w_base_q;
-  logic          [      IO_SLOT_WIDTH-1:0] w_slot_q;
-  logic          [      IO_SLOT_WIDTH-1:0] w_slot;
+  logic          [      SlotWidth-1:0] w_base_q;
+  logic          [      SlotWidth-1:0] w_slot_q;
+  logic          [      SlotWidth-1:0] w_slot;
   logic          [IO_LINE_COUNT_WIDTH-1:0] w_index;
   logic                                    w_new_line;
   logic          [          RingWidth-1:0] w_alloc_count;
@@ -105,9 +110,9 @@ module lhn_io_write
   logic                                    w_take;
   logic                                    w_last;
   logic          [     AXI_STRB_WIDTH-1:0] w_strb;
-  logic          [           IO_SLOTS-1:0] w_alloc_mask;
-  logic          [           IO_SLOTS-1:0] w_ready_mask;
-  logic          [           IO_SLOTS-1:0][IO_SLOT_WIDTH-1:0] w_slot_place;
+  logic          [           SLOTS-1:0] w_alloc_mask;
+  logic          [           SLOTS-1:0] w_ready_mask;
+  logic          [           SLOTS-1:0][SlotWidth-1:0] w_slot_place;
   logic                                    unused_write;
 
   // Line slots
@@ -115,13 +120,15 @@ module lhn_io_write
   logic          [          RingWidth-1:0] issue_q;
   logic          [          RingWidth-1:0] tail_q;
   logic          [          RingWidth-1:0] used;
-  logic          [    LINE_ADDR_WIDTH-1:0] slot_line_q       [  IO_SLOTS];
-  logic          [     IO_TABLE_WIDTH-1:0] slot_txn_q        [  IO_SLOTS];
-  logic          [      LineStrbWidth-1:0] slot_strb_q       [  IO_SLOTS];
-  logic          [           IO_SLOTS-1:0] slot_ready_q;
-  logic          [           IO_SLOTS-1:0] slot_done_q;
-  logic          [      IO_SLOT_WIDTH-1:0] issue_slot;
-  logic          [     IO_TABLE_WIDTH-1:0] issue_txn;
+  logic          [    LINE_ADDR_WIDTH-1:0] slot_line_q       [  SLOTS];
+  logic          [     TableWidth-1:0] slot_txn_q        [  SLOTS];
+  logic          [      LineStrbWidth-1:0] slot_strb_q       [  SLOTS];
+  logic          [           SLOTS-1:0] slot_ready_q;
+  logic          [           SLOTS-1:0] slot_done_q;
+  logic          [      SlotWidth-1:0] issue_slot;
+  logic          [      SlotWidth-1:0] done_index;
+  logic          [      SlotWidth-1:0] resend_index;
+  logic          [     TableWidth-1:0] issue_txn;
   logic                                    issue_blocked;
   logic                                    issue_go;
   logic                                    issue_skip;
@@ -172,10 +179,14 @@ module lhn_io_write
 
   always_ff @(posedge clk) begin
     if (aw_take) begin
-      table_lines_q[accept_ptr_q[IO_TABLE_WIDTH-1:0]] <= aw_burst.lines;
-      table_id_q[accept_ptr_q[IO_TABLE_WIDTH-1:0]]    <= io_hn_aw.id;
+      table_lines_q[accept_ptr_q[TableWidth-1:0]] <= aw_burst.lines;
+      table_id_q[accept_ptr_q[TableWidth-1:0]]    <= io_hn_aw.id;
     end
   end
+
+  // Slot numbers from the home, at the ring's width
+  assign done_index   = done_slot[SlotWidth-1:0];
+  assign resend_index = resend_slot[SlotWidth-1:0];
 
   // A transaction is complete once all its data is in and every line answered
   always_comb begin
@@ -212,18 +223,18 @@ module lhn_io_write
       end
     end else begin
       for (int entry = 0; entry < TableDepth; entry++) begin
-        if (aw_take && (accept_ptr_q[IO_TABLE_WIDTH-1:0] == IO_TABLE_WIDTH'(entry))) begin
+        if (aw_take && (accept_ptr_q[TableWidth-1:0] == TableWidth'(entry))) begin
           table_wdone_q[entry] <= 1'b0;
           table_err_q[entry]   <= aw_burst.bad;
           table_done_q[entry]  <= '0;
         end else begin
-          if (w_take && w_last && (w_ptr_q[IO_TABLE_WIDTH-1:0] == IO_TABLE_WIDTH'(entry))) begin
+          if (w_take && w_last && (w_ptr_q[TableWidth-1:0] == TableWidth'(entry))) begin
             table_wdone_q[entry] <= 1'b1;
           end
           table_done_q[entry] <= table_done_q[entry]
-              + IO_LINE_COUNT_WIDTH'(done_valid && (slot_txn_q[done_slot] == IO_TABLE_WIDTH'(entry)))
-              + IO_LINE_COUNT_WIDTH'(issue_skip && (issue_txn == IO_TABLE_WIDTH'(entry)));
-          if (done_valid && done_error && (slot_txn_q[done_slot] == IO_TABLE_WIDTH'(entry))) begin
+              + IO_LINE_COUNT_WIDTH'(done_valid && (slot_txn_q[done_index] == TableWidth'(entry)))
+              + IO_LINE_COUNT_WIDTH'(issue_skip && (issue_txn == TableWidth'(entry)));
+          if (done_valid && done_error && (slot_txn_q[done_index] == TableWidth'(entry))) begin
             table_err_q[entry] <= 1'b1;
           end
         end
@@ -252,15 +263,15 @@ module lhn_io_write
                        : (w_burst.burst == AXI_BURST_INCR) ? RingWidth'(1)
                        : RingWidth'(w_burst.lines);
   assign used = head_q - tail_q;
-  assign w_space = (used + w_alloc_count) <= RingWidth'(IO_SLOTS);
+  assign w_space = (used + w_alloc_count) <= RingWidth'(SLOTS);
   assign hn_io_w_ready = init_done && w_valid && w_space;
   assign w_take = io_hn_w_valid && hn_io_w_ready;
 
   always_comb begin
     if (w_burst.burst == AXI_BURST_INCR) begin
-      w_slot = w_new_line ? head_q[IO_SLOT_WIDTH-1:0] : w_slot_q;
+      w_slot = w_new_line ? head_q[SlotWidth-1:0] : w_slot_q;
     end else begin
-      w_slot = (w_started_q ? w_base_q : head_q[IO_SLOT_WIDTH-1:0]) + IO_SLOT_WIDTH'(w_index);
+      w_slot = (w_started_q ? w_base_q : head_q[SlotWidth-1:0]) + SlotWidth'(w_index);
     end
   end
 
@@ -303,7 +314,7 @@ module lhn_io_write
       w_line_q <= w_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH];
       w_slot_q <= w_slot;
       if (!w_started_q) begin
-        w_base_q <= head_q[IO_SLOT_WIDTH-1:0];
+        w_base_q <= head_q[SlotWidth-1:0];
       end
     end
   end
@@ -314,7 +325,7 @@ module lhn_io_write
     w_ready_mask = '0;
     for (int offset = 0; offset < IO_MAX_WRAP_LINES; offset++) begin
       if (w_take && (RingWidth'(offset) < w_alloc_count)) begin
-        w_alloc_mask[head_q[IO_SLOT_WIDTH-1:0]+IO_SLOT_WIDTH'(offset)] = 1'b1;
+        w_alloc_mask[head_q[SlotWidth-1:0]+SlotWidth'(offset)] = 1'b1;
       end
     end
     if (w_take && !w_burst.bad) begin
@@ -328,8 +339,8 @@ module lhn_io_write
       end else if (w_last) begin
         for (int offset = 0; offset < IO_MAX_WRAP_LINES; offset++) begin
           if (IO_LINE_COUNT_WIDTH'(offset) < w_burst.lines) begin
-            w_ready_mask[(w_started_q ? w_base_q : head_q[IO_SLOT_WIDTH-1:0])
-                         +IO_SLOT_WIDTH'(offset)] = 1'b1;
+            w_ready_mask[(w_started_q ? w_base_q : head_q[SlotWidth-1:0])
+                         +SlotWidth'(offset)] = 1'b1;
           end
         end
       end
@@ -343,18 +354,18 @@ module lhn_io_write
   // A wrapping burst can take slots across the end of the ring, so a slot's place in
   // its burst is found at the slot width. At the line width the difference goes negative.
   always_comb begin
-    for (int slot = 0; slot < IO_SLOTS; slot++) begin
-      w_slot_place[slot] = IO_SLOT_WIDTH'(slot) - head_q[IO_SLOT_WIDTH-1:0];
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      w_slot_place[slot] = SlotWidth'(slot) - head_q[SlotWidth-1:0];
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int slot = 0; slot < IO_SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       if (w_alloc_mask[slot]) begin
         slot_line_q[slot] <= w_burst.first_line
                            + LINE_ADDR_WIDTH'(w_slot_place[slot])
                            + ((w_burst.burst == AXI_BURST_INCR) ? LINE_ADDR_WIDTH'(w_index) : '0);
-        slot_txn_q[slot] <= w_ptr_q[IO_TABLE_WIDTH-1:0];
+        slot_txn_q[slot] <= w_ptr_q[TableWidth-1:0];
       end
     end
   end
@@ -363,17 +374,17 @@ module lhn_io_write
     if (!rst_n) begin
       slot_ready_q <= '0;
       slot_done_q  <= '0;
-      for (int slot = 0; slot < IO_SLOTS; slot++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
         slot_strb_q[slot] <= '0;
       end
     end else begin
-      for (int slot = 0; slot < IO_SLOTS; slot++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
         logic [LineStrbWidth-1:0] strb;
         strb = slot_strb_q[slot];
         if (w_alloc_mask[slot]) begin
           strb = '0;
         end
-        if (w_take && !w_burst.bad && (w_slot == IO_SLOT_WIDTH'(slot))) begin
+        if (w_take && !w_burst.bad && (w_slot == SlotWidth'(slot))) begin
           strb[w_addr[LINE_OFFSET_WIDTH-1]*BE_WIDTH+:BE_WIDTH] =
               strb[w_addr[LINE_OFFSET_WIDTH-1]*BE_WIDTH+:BE_WIDTH] | w_strb;
         end
@@ -383,8 +394,8 @@ module lhn_io_write
         slot_ready_q[slot] <= w_ready_mask[slot] || (slot_ready_q[slot] && !w_alloc_mask[slot]);
         if (w_alloc_mask[slot]) begin
           slot_done_q[slot] <= 1'b0;
-        end else if ((done_valid && (done_slot == IO_SLOT_WIDTH'(slot)))
-                     || (issue_skip && (issue_slot == IO_SLOT_WIDTH'(slot)))) begin
+        end else if ((done_valid && (done_index == SlotWidth'(slot)))
+                     || (issue_skip && (issue_slot == SlotWidth'(slot)))) begin
           slot_done_q[slot] <= 1'b1;
         end
       end
@@ -397,16 +408,16 @@ module lhn_io_write
 
   // Lines issue in slot order. A line waits while an older write with the same
   // AXI ID still has lines without an answer.
-  assign issue_slot = issue_q[IO_SLOT_WIDTH-1:0];
+  assign issue_slot = issue_q[SlotWidth-1:0];
   assign issue_txn  = slot_txn_q[issue_slot];
 
   always_comb begin
-    logic [IO_TABLE_WIDTH-1:0] issue_age;
-    issue_age     = issue_txn - b_ptr_q[IO_TABLE_WIDTH-1:0];
+    logic [TableWidth-1:0] issue_age;
+    issue_age     = issue_txn - b_ptr_q[TableWidth-1:0];
     issue_blocked = 1'b0;
     for (int entry = 0; entry < TableDepth; entry++) begin
-      logic [IO_TABLE_WIDTH-1:0] age;
-      age = IO_TABLE_WIDTH'(entry) - b_ptr_q[IO_TABLE_WIDTH-1:0];
+      logic [TableWidth-1:0] age;
+      age = TableWidth'(entry) - b_ptr_q[TableWidth-1:0];
       if ((age < issue_age) && !table_complete[entry]
           && (table_id_q[entry] == table_id_q[issue_txn])) begin
         issue_blocked = 1'b1;
@@ -421,11 +432,11 @@ module lhn_io_write
   assign issue_req.slot = issue_slot;
   assign issue_req.line = slot_line_q[issue_slot];
   assign issue_req.opcode = (&slot_strb_q[issue_slot]) ? OP_WR_UNIQUE_FULL : OP_WR_UNIQUE_PTL;
-  assign resend_line = slot_line_q[resend_slot];
-  assign resend_opcode = (&slot_strb_q[resend_slot]) ? OP_WR_UNIQUE_FULL : OP_WR_UNIQUE_PTL;
+  assign resend_line = slot_line_q[resend_index];
+  assign resend_opcode = (&slot_strb_q[resend_index]) ? OP_WR_UNIQUE_FULL : OP_WR_UNIQUE_PTL;
 
   // Slots free in order once answered
-  assign tail_free = (tail_q != issue_q) && slot_done_q[tail_q[IO_SLOT_WIDTH-1:0]];
+  assign tail_free = (tail_q != issue_q) && slot_done_q[tail_q[SlotWidth-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -456,7 +467,7 @@ module lhn_io_write
       .out_data (issue_out)
   );
 
-  assign wr_req_slot   = issue_out.slot;
+  assign wr_req_slot   = IO_SLOT_WIDTH'(issue_out.slot);
   assign wr_req_line   = issue_out.line;
   assign wr_req_opcode = issue_out.opcode;
 
@@ -483,7 +494,7 @@ module lhn_io_write
   // Data to the home
   // ---------------------------------------------------------------------------
 
-  assign grant_in.slot = wrgo_slot;
+  assign grant_in.slot = wrgo_slot[SlotWidth-1:0];
   assign grant_in.htid = wrgo_htid;
 
   lhn_fifo #(
@@ -563,9 +574,9 @@ module lhn_io_write
   // B channel
   // ---------------------------------------------------------------------------
 
-  assign b_valid = (b_ptr_q != accept_ptr_q) && table_complete[b_ptr_q[IO_TABLE_WIDTH-1:0]];
-  assign b_in.id = table_id_q[b_ptr_q[IO_TABLE_WIDTH-1:0]];
-  assign b_in.resp = table_err_q[b_ptr_q[IO_TABLE_WIDTH-1:0]] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  assign b_valid = (b_ptr_q != accept_ptr_q) && table_complete[b_ptr_q[TableWidth-1:0]];
+  assign b_in.id = table_id_q[b_ptr_q[TableWidth-1:0]];
+  assign b_in.resp = table_err_q[b_ptr_q[TableWidth-1:0]] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
