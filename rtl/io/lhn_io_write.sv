@@ -66,12 +66,12 @@ module lhn_io_write
   localparam int GrantDepth = SLOTS;
 
   typedef struct packed {
-    logic [SlotWidth-1:0] slot;
-    logic [HTID_WIDTH-1:0]    htid;
+    logic [SlotWidth-1:0]  slot;
+    logic [HTID_WIDTH-1:0] htid;
   } grant_t;
 
   typedef struct packed {
-    logic [SlotWidth-1:0]   slot;
+    logic [SlotWidth-1:0]       slot;
     logic [LINE_ADDR_WIDTH-1:0] line;
     lhn_opcode_e                opcode;
   } line_req_t;
@@ -100,9 +100,9 @@ module lhn_io_write
   logic          [           PA_WIDTH-1:0] w_addr;
   logic          [    LINE_ADDR_WIDTH-1:0] w_line_q;
   logic          [                    7:0] w_beat_q;
-  logic          [      SlotWidth-1:0] w_base_q;
-  logic          [      SlotWidth-1:0] w_slot_q;
-  logic          [      SlotWidth-1:0] w_slot;
+  logic          [          SlotWidth-1:0] w_base_q;
+  logic          [          SlotWidth-1:0] w_slot_q;
+  logic          [          SlotWidth-1:0] w_slot;
   logic          [IO_LINE_COUNT_WIDTH-1:0] w_index;
   logic                                    w_new_line;
   logic          [          RingWidth-1:0] w_alloc_count;
@@ -110,9 +110,9 @@ module lhn_io_write
   logic                                    w_take;
   logic                                    w_last;
   logic          [     AXI_STRB_WIDTH-1:0] w_strb;
-  logic          [           SLOTS-1:0] w_alloc_mask;
-  logic          [           SLOTS-1:0] w_ready_mask;
-  logic          [           SLOTS-1:0][SlotWidth-1:0] w_slot_place;
+  logic          [              SLOTS-1:0] w_alloc_mask;
+  logic          [              SLOTS-1:0] w_ready_mask;
+  logic          [              SLOTS-1:0][SlotWidth-1:0] w_slot_place;
   logic                                    unused_write;
 
   // Line slots
@@ -120,15 +120,15 @@ module lhn_io_write
   logic          [          RingWidth-1:0] issue_q;
   logic          [          RingWidth-1:0] tail_q;
   logic          [          RingWidth-1:0] used;
-  logic          [    LINE_ADDR_WIDTH-1:0] slot_line_q       [  SLOTS];
-  logic          [     TableWidth-1:0] slot_txn_q        [  SLOTS];
-  logic          [      LineStrbWidth-1:0] slot_strb_q       [  SLOTS];
-  logic          [           SLOTS-1:0] slot_ready_q;
-  logic          [           SLOTS-1:0] slot_done_q;
-  logic          [      SlotWidth-1:0] issue_slot;
-  logic          [      SlotWidth-1:0] done_index;
-  logic          [      SlotWidth-1:0] resend_index;
-  logic          [     TableWidth-1:0] issue_txn;
+  logic          [    LINE_ADDR_WIDTH-1:0] slot_line_q       [     SLOTS];
+  logic          [         TableWidth-1:0] slot_txn_q        [     SLOTS];
+  logic          [      LineStrbWidth-1:0] slot_strb_q       [     SLOTS];
+  logic          [              SLOTS-1:0] slot_ready_q;
+  logic          [              SLOTS-1:0] slot_done_q;
+  logic          [          SlotWidth-1:0] issue_slot;
+  logic          [          SlotWidth-1:0] done_index;
+  logic          [          SlotWidth-1:0] resend_index;
+  logic          [         TableWidth-1:0] issue_txn;
   logic                                    issue_blocked;
   logic                                    issue_go;
   logic                                    issue_skip;
