@@ -1,0 +1,23 @@
+# -----------------------------------------------------------------------------
+# lhn_fab_snp_switch.sby
+# Snoop multicast copy, order and wait bound proof
+# -----------------------------------------------------------------------------
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL --top lhn_fab_snp_switch_formal lhn_pkg.sv lhn_fifo.sv lhn_rr_arb.sv lhn_skid.sv lhn_fab_snp_switch.sv lhn_fab_snp_switch_chk.sv lhn_fab_snp_switch_formal.sv
+prep -top lhn_fab_snp_switch_formal
+
+[files]
+rtl/pkg/lhn_pkg.sv
+rtl/common/lhn_fifo.sv
+rtl/common/lhn_rr_arb.sv
+rtl/common/lhn_skid.sv
+rtl/fabric/lhn_fab_snp_switch.sv
+rtl/fabric/lhn_fab_snp_switch_chk.sv
+dv/formal/lhn_fab_snp_switch_formal.sv
