@@ -467,9 +467,14 @@ module lhn_io_write
       .out_data (issue_out)
   );
 
-  assign wr_req_slot   = IO_SLOT_WIDTH'(issue_out.slot);
   assign wr_req_line   = issue_out.line;
   assign wr_req_opcode = issue_out.opcode;
+
+  // Slot numbers leave at the port's width
+  always_comb begin
+    wr_req_slot                = '0;
+    wr_req_slot[SlotWidth-1:0] = issue_out.slot;
+  end
 
   // ---------------------------------------------------------------------------
   // Write data buffer
