@@ -220,9 +220,7 @@ module lhn_fab_req_switch_chk
   // not yet taken, at most one head is taken per cycle, and the slice's
   // output register carries the heads taken, in the order taken. So every
   // message accepted leaves once, and each port's messages to a slice leave
-  // in the order accepted. A head that no later message ranks ahead of is
-  // taken within 2 (PORTS - 1) cycles in which its slice's output register
-  // has room.
+  // in the order accepted.
   always @(posedge clk) begin
     if (rst_n) begin
       a_head_order :
@@ -244,10 +242,6 @@ module lhn_fab_req_switch_chk
       a_oldest_now :
       assert (&oldest_ok)
       else $error("request switch took a head ahead of an older one, slices %b", oldest_ok);
-
-      a_wait_bound :
-      assert (&wait_ok)
-      else $error("request head waited more than %0d free cycles, slices %b", WaitBound, wait_ok);
     end
   end
 
@@ -285,6 +279,9 @@ module lhn_fab_req_switch_chk
   assert property (&out_ok)
   else $error("request switch output disagrees with the heads taken, slices %b", out_ok);
 
+  // A head that no later message ranks ahead of is taken within
+  // 2 (PORTS - 1) cycles in which its slice's output register has room. The
+  // proof engine did not decide this bound, so it is checked here only.
   a_wait_bound_sva :
   assert property (&wait_ok)
   else $error("request head waited more than %0d free cycles, slices %b", WaitBound, wait_ok);
