@@ -100,22 +100,32 @@ each.
        that its builds got about a fifth of a core. The time has not been
        cut in this release.
    * - 5
-     - The formal jobs leave out the REQ switch, the snoop multicast and the
-       I/O write unit's same-ID order, and prove the tracker's line chains
-       at 2 entries only
-     - The REQ switch and the snoop multicast take their port count from
-       the package and have no job. The buckets' job was not decided by the
-       pdr engine within 30 minutes and runs outside CI as a bounded check
-       of 7 cycles from reset. The arrival order of a line's chain and one
-       active entry per line are proved at 2 entries (two requests, or a
-       request and a claim). At 3 entries the pdr engine did not decide
-       them within 6 minutes, and they run outside CI as a bounded check of
-       12 cycles from reset. The chain harness makes no grants and sends no
+     - The formal jobs leave the I/O write unit's line counting and the REQ
+       switch's wait bound to simulation, and prove the tracker's line
+       chains at 2 entries only
+     - The I/O write job proves the same-AWID issue order and that a B
+       response waits for its write, against the write table's completion
+       flags, at 4 writes and 4 slots. That a write counts as complete only
+       when every line is answered, and that B responses leave in
+       acceptance order, are checked in simulation only, by the unit's
+       bound checker. The pdr engine did not decide them within 10 minutes
+       at 2 writes and 2 slots (15 minutes at 4 and 4 for the B order), and
+       a bounded check reached 8 cycles in 2 minutes, too few for two
+       writes. The REQ switch job compares requests by stamp only, at 3
+       ports and 2 slices, and its wait bound behind older requests is
+       checked in simulation only, because pdr did not decide it reliably
+       within the formal stage's time. The snoop multicast job runs at 3
+       ports and 2 slices. The buckets' job was not decided by the pdr engine within
+       30 minutes and runs outside CI as a bounded check of 7 cycles from
+       reset. The arrival order of a line's chain and one active entry per
+       line are proved at 2 entries (two requests, or a request and a
+       claim). At 3 entries the pdr engine did not decide them within 6
+       minutes, and they run outside CI as a bounded check of 12 cycles
+       from reset. An unbounded proof at 3 entries was not tried again in
+       this release. The chain harness makes no grants and sends no
        maintenance requests, so resends, parked entries and maintenance
        links are checked in simulation only, by the tracker's bound
-       checkers. One free per allocation is proved at 3 entries. The I/O
-       write unit has no parameter for its size, and its same-ID write
-       order is checked in simulation only, by its bound checker. The snoop
+       checkers. One free per allocation is proved at 3 entries. The snoop
        job proves the answer collection at 2 entries and leaves the count
        of data beats free. The decision job assumes that the SF entries
        read keep the ownership rules, which it proves for every entry

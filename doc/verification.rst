@@ -979,7 +979,14 @@ seconds of CPU time in all, so on 2 free cores it needs about 2.5 minutes.
 An earlier run of the first eight jobs on one free core took 2 minutes 8
 seconds. The three tracker jobs from lhn_trk_chain on were added later and
 timed in a run of their own, two at a time, which took 51 seconds of
-wall-clock time. The times vary by about a third from run to run.
+wall-clock time. The jobs lhn_fab_req_switch, lhn_fab_snp_switch and
+lhn_io_write were added later and timed in runs of their own, two or three at
+a time, at a load average near 35 on 8 cores. They took 59, 59 and 35
+seconds of wall-clock time. In a run of ``make formal`` with three jobs at
+once on that machine, every other job passed. Its REQ switch job still held
+the wait bound and was stopped after 13 minutes, and the job was run again
+alone once the bound was taken out. The times vary by about a third from run
+to run.
 
 .. list-table::
    :header-rows: 1
@@ -1036,6 +1043,28 @@ wall-clock time. The times vary by about a third from run to run.
        Slices hold a message until it is taken and name existing ports.
      - abc pdr, unbounded
      - proved in 92 s
+   * - lhn_fab_req_switch
+     - 3 ports (17 as shipped), 2 slices (4 as shipped), stamps within a
+       window of 16
+     - Each port's head register holds that port's oldest request to the
+       slice not yet taken, at most one valid head is taken per cycle, and
+       the slice's output register carries the heads taken in the order
+       taken. So every request accepted leaves once, to the slice it hashes
+       to, and a port's requests to one slice leave in acceptance order. The
+       head taken is never younger than another registered head. Ports
+       hold a head, unchanged, until it is taken.
+     - abc pdr, unbounded
+     - proved in 17 s
+   * - lhn_fab_snp_switch
+     - 3 ports (16 as shipped), 2 slices (4 as shipped), slice queues of 2
+     - Each slice's head is its oldest snoop not yet retired. A head sends
+       exactly one copy to each port of its target vector and none to any
+       other port, and retires only when every copy has gone. Each port's
+       output carries the copies in the order sent. A copy waits at most 1
+       cycle (slices - 1) in which its port's output register has room.
+       Target vectors are free, the empty one included.
+     - abc pdr, unbounded
+     - proved in 27 s
    * - lhn_trk_grant
      - 64 entries with free phases, retry FIFOs of 3, link FIFOs of 2
      - Each CRD_GRANT goes to the oldest retried request of its class whose
@@ -1117,13 +1146,61 @@ wall-clock time. The times vary by about a third from run to run.
        disjoint target vectors.
      - abc pdr, unbounded
      - proved in 76 s
+   * - lhn_io_write
+     - 4 writes (64 as shipped), 4 line slots (32 as shipped), AWIDs of 1
+       bit, increasing bursts of 1 to 4 full beats in the first 4 lines
+     - A line of a write issues only when every older write with its AWID
+       is complete in the write table, and a B response is offered only for
+       the oldest write and only once it is complete. The home answers only
+       lines it has taken, each once, and each beat writes all its lanes or
+       none.
+     - abc pdr, unbounded
+     - proved in 9 s
 
 Each proof starts from reset and takes its inputs free within the stated
 assumptions. The RSP and DAT inbound classes use ``lhn_fab_in_switch``, and
 the RSP and DAT outbound classes use ``lhn_fab_out_switch``, so these two
-jobs cover four of the fabric's six classes. The REQ switch (stamp order)
-and the snoop multicast have no parameter for the port count and no formal
-job. Their rules are checked in simulation by their bound checkers.
+jobs cover four of the fabric's six classes. The REQ switch and the snoop
+multicast have jobs of their own, which cover the other two.
+
+The REQ switch job compares requests by their stamps, the only field its
+harness leaves free. Its script names the compared bits in a macro
+(``LHN_REQ_KEY_MASK``), which the bound checker reads. Without the macro,
+as in simulation, the checker compares whole requests. The fields held
+constant would otherwise keep registers with free initial values in the
+proof. With whole requests compared, pdr had not decided the REQ switch's
+order after 5 minutes on the loaded machine, where it was stopped.
+
+The REQ switch's wait bound is checked in simulation only, by
+``a_wait_bound_sva``. A head that no later request ranks ahead of is taken
+within 2 (ports - 1) cycles in which its slice's output register has room.
+The bound holds for any stamps, because a request taken at another port
+that ranks ahead of a waiting head restarts the head's count. In the system,
+stamps are acceptance cycles, so only requests accepted before the head can
+restart it. In the job at 3 ports, pdr proved the bound in one run (122 s of
+process time for the whole job), was still undecided after 13 minutes in
+the run of ``make formal``, and did not decide a stronger form, which adds
+the requests ranked ahead of the head, within 10 minutes. The bound was left
+out of the job so that the formal stage keeps a bounded time.
+
+The snoop multicast job proves the copies at the fabric. The answers to
+those copies are collected by the snoop engine, whose job (lhn_snoop) proves
+one counted answer per copy sent before an entry completes.
+
+The I/O write job takes the write table's completion flags as given. That a
+write counts as complete only once all its data is in and every one of its
+lines is answered is checked in simulation only, by ``a_same_id_visible`` and
+``a_same_id_b`` in the unit's bound checker, which follow the line slots
+rather than the table's counts. With those two in the job, pdr decided
+neither within 10 minutes at 2 writes and 2 slots, and a bounded check with
+smtbmc reached only 8 cycles in 2 minutes 15 seconds at 4 and 4 on the
+loaded machine, too few for two writes to complete. That B responses leave
+in acceptance order (``a_b_order_sva``, against a queue of the AWIDs
+accepted) is also checked in simulation only, because pdr had not decided
+it after 15 minutes at 4 and 4. The harness sends no write grant, so the
+data path to the home is outside the job. The unit's line strobe select is
+turned into a shifter whose unused positions are x, which the job's script
+leaves free (``setundef -anyseq``), because the model conversion refuses x.
 
 The grant job assumes that the linking stage removes at most one
 reservation per cycle and only from a valid head, and the link job proves
@@ -1142,9 +1219,6 @@ bounded check with smtbmc and yices of depth 7 (the first 7 cycles from
 reset), which passed in 5 minutes 2 seconds (104 s of process time) on
 the shared machine. That depth is too short to fill a bucket. Both checks also run in simulation in the tracker's bound
 checker.
-
-The I/O write unit's same-ID order has no job, because the unit has no
-size parameter, and it is checked in simulation by its bound checker.
 
 The tracker's chain and lifetime jobs share one harness,
 ``lhn_trk_chain_formal``, and the checker ``lhn_trk_chain_chk``, which is
@@ -1175,7 +1249,10 @@ simulation. Walk passes of the maintenance engine are outside both.
 The size reductions use the units' parameters. The retry and link FIFO
 depths of ``lhn_trk_grant`` are parameters whose defaults give the shipped
 depths (17 x 64 and 64), and so are its bucket count (256) and the entry
-count of ``lhn_snoop`` (64).
+count of ``lhn_snoop`` (64), the port and slice counts of
+``lhn_fab_req_switch`` and ``lhn_fab_snp_switch`` (``PORTS`` and ``SLICES``)
+and the write and slot counts of ``lhn_io_write`` (``WRITES`` and
+``SLOTS``).
 The decision job runs at the shipped size, because the decision is
 combinational.
 
@@ -1203,6 +1280,19 @@ the grant turn fault were also run in the fabric and tracker unit
 testbenches in the second simulator, where the new assertions fired in both
 their immediate and concurrent forms.
 
+The REQ switch job failed with heads taken while the output register was
+full (``a_out_order``), with a skid buffer that loads its output from the
+input while its spare entry is full (``a_head_order``), and with the
+tournament letting a lower candidate beat a higher one only when the higher
+is older (``a_oldest_now``). The snoop
+multicast job failed with the sent flags never set, so that a copy goes
+again (``a_copy_exact``), with a head that retires while port 0 still waits
+for its copy (``a_retire_after_copies``), and with every port taking slice
+0's snoop (``a_port_order``). Its wait bound fails at 0 cycles. The I/O write
+job failed with the same-AWID check removed from the issue stage
+(``a_same_id_order_now``) and with B offered before its write completes
+(``a_b_complete_now``), both ending as ERROR as described below.
+
 The chain job failed with a request linked as the head behind a live tail
 (``a_chain_order``) and with an entry that keeps its looked-up flag after
 its release (``a_one_active_per_line``). The claim job failed with a claim
@@ -1213,10 +1303,10 @@ was also run in the tracker's unit testbench in the second simulator, where
 tracker_chain and tracker_claim failed on ``a_chain_order`` in both its
 immediate and concurrent forms.
 
-In the grant and issue jobs a failed proof ends as ERROR rather than FAIL,
-because the conversion of the pdr engine's counterexample into a trace
-stops on these designs. The job still fails. To see the trace, the job is
-run again with ``mode bmc`` and the smtbmc engine.
+In the grant, issue and I/O write jobs a failed proof ends as ERROR rather
+than FAIL, because the conversion of the pdr engine's counterexample into a
+trace stops on these designs. The job still fails. To see the trace, the job
+is run again with ``mode bmc`` and the smtbmc engine.
 
 ========================
 Line and branch coverage
