@@ -1284,12 +1284,12 @@ The REQ switch job failed with heads taken while the output register was
 full (``a_out_order``), with a skid buffer that loads its output from the
 input while its spare entry is full (``a_head_order``), and with the
 tournament letting a lower candidate beat a higher one only when the higher
-is older (``a_oldest_now``). The snoop
-multicast job failed with the sent flags never set, so that a copy goes
-again (``a_copy_exact``), with a head that retires while port 0 still waits
-for its copy (``a_retire_after_copies``), and with every port taking slice
-0's snoop (``a_port_order``). Its wait bound fails at 0 cycles. The I/O write
-job failed with the same-AWID check removed from the issue stage
+is older (``a_out_order`` and ``a_routed_now``, and also ``a_oldest_now`` in
+a first run). The snoop multicast job failed with the sent flags never set,
+so that a copy goes again (``a_copy_exact``), with a head that retires while
+port 0 still waits for its copy (``a_retire_after_copies``), and with every
+port taking slice 0's snoop (``a_port_order``). Its wait bound fails at 0
+cycles. The I/O write job failed with the same-AWID check removed from the issue stage
 (``a_same_id_order_now``) and with B offered before its write completes
 (``a_b_complete_now``), both ending as ERROR as described below.
 
