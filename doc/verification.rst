@@ -982,11 +982,10 @@ timed in a run of their own, two at a time, which took 51 seconds of
 wall-clock time. The jobs lhn_fab_req_switch, lhn_fab_snp_switch and
 lhn_io_write were added later and timed in runs of their own, two or three at
 a time, at a load average near 35 on 8 cores. They took 59, 59 and 35
-seconds of wall-clock time. In a run of ``make formal`` with three jobs at
-once on that machine, every other job passed. Its REQ switch job still held
-the wait bound and was stopped after 13 minutes, and the job was run again
-alone once the bound was taken out. The times vary by about a third from run
-to run.
+seconds of wall-clock time. A later run of ``make formal`` on the RTL as
+committed, three jobs at once on that machine, passed all 16 jobs in about
+12 minutes of wall-clock time, the three new jobs taking 22, 25 and 10 s of
+process time. The times vary by about a third from run to run.
 
 .. list-table::
    :header-rows: 1
