@@ -85,12 +85,14 @@ endif
 
 # The fabric's 22,050 ports outnumber the 10,220 places of every second track
 # of M4 and M5 on its edge, so they take every track of M4 and M6 at the sides
-# and of M5 and M7 at the top and bottom
+# and of M5 and M7 at the top and bottom. The core is set at 30 % to lengthen
+# the edge and leave room for the wires from the pins, as the routing of a
+# core at 40 % had not finished.
 ifeq ($(DESIGN_NAME),lhn_fabric)
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
-export CORE_UTILIZATION    = 40
+export CORE_UTILIZATION    = 30
 endif
 
 export CORE_UTILIZATION   ?= 45
