@@ -70,23 +70,28 @@ each.
        hold met at both corners, setup met at BC and no unrouted net. Its
        proof had not finished when this list was written.
    * - 3
-     - The pipeline misses WC setup by 1.2 ps after layout, the fabric has no
-       routed layout, the I/O port no proof, and the SLC data array misses
-       the clock after layout
+     - The pipeline misses WC setup by 1.2 ps after layout, and the SLC
+       data array misses the clock by 775 ps between its banks
      - ``lhn_pipe`` (RTL of commit 10c7470) routes with no router violation,
        but its output ``pipe_trk_cam_line[33]`` misses by 1.2 ps at WC (issue
        18), and its proof ran out of its 1,800 s budget (issue 19). It was laid
-       out once. ``lhn_fabric`` stopped at pin placement in its first run, and
-       a second run with its ports on four layers placed every port but had not
-       finished when this list was written. The splitter's descriptor queue of
-       the I/O port now holds only the fields it reads (commit 673c243), and
-       its synthesized netlist has the same macros as the reference, but that
-       proof also ran out of its budget, and the routed I/O port was not run
-       again. ``lhn_slc_data`` misses 480 MHz by 2,925 ps at WC and 713 ps at
-       BC, worst on the recovery of ``rst_n`` at its FIFO pointers, after one
-       run on the RTL of commit f2ad77b. A fanout limit for its nets is set but
-       was not run. The other six units were not laid out on the present RTL,
-       and their figures are of commit f2ad77b.
+       out once. ``lhn_slc_data`` was laid out by ``make pnr
+       TOP=lhn_slc_data`` on the RTL as shipped (commit 2649ddb), with the
+       fanout limit and the port budgets counted from a register clock pin,
+       and was stopped at the start of detailed routing to leave the machine
+       to the fabric's layout. The recovery of
+       ``rst_n`` at its FIFO pointers, the worst path of the earlier run
+       (-2,925 ps), now meets WC by 1,304 ps. After the timing repair of
+       global routing, WC setup slack was -774.6 ps on 1,197 endpoints, on
+       paths from the bank queues through the shared read and write slots
+       to the macros of another bank, across a core of 986 um on a side
+       that its 128 macros set. Hold was met. A register stage at each bank
+       for the macro's inputs and read data is needed and was not made, so
+       the unit has no routed figures and no proof on this RTL.
+       The other eight units (``lhn_atomic``, ``lhn_snoop``,
+       ``lhn_req_port``, ``lhn_maint_walk``, ``lhn_mem_if``, ``lhn_cfg_ras``,
+       ``lhn_io_port`` and ``lhn_fabric``, the last on a core at 30 %) close
+       on the RTL as shipped, each with a proof of its routed netlist.
    * - 4
      - ``.ci/run`` misses its 30-minute limit on 2 cores, and is estimated
        at about two hours there, at CI's limit of 120 minutes
@@ -278,8 +283,12 @@ each.
        built.
    * - 19
      - Proofs of the larger units end without an answer on a loaded machine
-     - The proofs of the routed pipeline and of the synthesized I/O port
-       reached the 1,800 s wall budget of ``EQ_BUDGET_S`` at a load average
-       near 30 on 8 cores. Earlier runs of the I/O port ended at once on
-       the unmatched macro. A longer budget or a quieter machine was not
-       tried.
+     - The proof of the routed pipeline reached the 1,800 s wall budget of
+       ``EQ_BUDGET_S`` at a load average near 30 on 8 cores, as did that of
+       the synthesized I/O port of commit 673c243. Earlier runs of the I/O
+       port ended at once on the unmatched macro. On the RTL as shipped
+       (commit 2649ddb), with ``EQ_BUDGET_S`` at 3,600 s and a load between
+       14 and 41, the routed netlists of the I/O port, the fabric and the
+       six other units that close were proved equal to their RTL by ``make
+       pnr`` in under 3 minutes each. ``lhn_slc_data`` has no proof of a
+       routed netlist of that RTL.
