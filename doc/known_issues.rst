@@ -71,23 +71,21 @@ each.
        proof had not finished when this list was written.
    * - 3
      - The pipeline misses WC setup by 1.2 ps after layout, and the SLC
-       data array misses the clock by 775 ps between its banks
+       data array misses WC setup by 643 ps between its banks
      - ``lhn_pipe`` (RTL of commit 10c7470) routes with no router violation,
        but its output ``pipe_trk_cam_line[33]`` misses by 1.2 ps at WC (issue
        18), and its proof ran out of its 1,800 s budget (issue 19). It was laid
-       out once. ``lhn_slc_data`` was laid out by ``make pnr
-       TOP=lhn_slc_data`` on the RTL as shipped (commit 2649ddb), with the
-       fanout limit and the port budgets counted from a register clock pin,
-       and was stopped at the start of detailed routing to leave the machine
-       to the fabric's layout. The recovery of
-       ``rst_n`` at its FIFO pointers, the worst path of the earlier run
-       (-2,925 ps), now meets WC by 1,304 ps. After the timing repair of
-       global routing, WC setup slack was -774.6 ps on 1,197 endpoints, on
-       paths from the bank queues through the shared read and write slots
-       to the macros of another bank, across a core of 986 um on a side
-       that its 128 macros set. Hold was met. A register stage at each bank
-       for the macro's inputs and read data is needed and was not made, so
-       the unit has no routed figures and no proof on this RTL.
+       out once. ``lhn_slc_data``, laid out by ``make pnr TOP=lhn_slc_data``
+       on the RTL as shipped (commit 2649ddb) with the fanout limit and the
+       port budgets counted from a register clock pin, routes with no
+       violation, is proved, and meets hold at both corners and setup at BC,
+       but misses WC setup by 642.7 ps (total -194,560.1 ps). The recovery
+       of ``rst_n`` at its FIFO pointers, the worst path of the earlier run
+       (-2,925 ps), now meets WC by 660.3 ps. The failing paths run from the
+       bank queues through the shared read and write slots to the macros of
+       another bank, across a core of 986 um on a side that its 128 macros
+       set. A register stage at each bank for the macro's inputs and read
+       data is needed and was not made.
        The other eight units (``lhn_atomic``, ``lhn_snoop``,
        ``lhn_req_port``, ``lhn_maint_walk``, ``lhn_mem_if``, ``lhn_cfg_ras``,
        ``lhn_io_port`` and ``lhn_fabric``, the last on a core at 30 %) close
@@ -289,6 +287,5 @@ each.
        port ended at once on the unmatched macro. On the RTL as shipped
        (commit 2649ddb), with ``EQ_BUDGET_S`` at 3,600 s and a load between
        14 and 41, the routed netlists of the I/O port, the fabric and the
-       six other units that close were proved equal to their RTL by ``make
-       pnr`` in under 3 minutes each. ``lhn_slc_data`` has no proof of a
-       routed netlist of that RTL.
+       seven other units were proved equal to their RTL by ``make pnr`` in
+       under 3 minutes each.
