@@ -39,6 +39,15 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # -----------------------------------------------------------------------------
+# Clock tree
+# -----------------------------------------------------------------------------
+
+# Port budgets count from a register's clock pin once the tree is built, and
+# timing is repaired after that in port_reference.tcl instead of in the step
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL        = $(repo_root)/syn/port_reference.tcl
+
+# -----------------------------------------------------------------------------
 # Macros
 # -----------------------------------------------------------------------------
 
@@ -76,12 +85,14 @@ endif
 
 # The fabric's 22,050 ports outnumber the 10,220 places of every second track
 # of M4 and M5 on its edge, so they take every track of M4 and M6 at the sides
-# and of M5 and M7 at the top and bottom
+# and of M5 and M7 at the top and bottom. The core is set at 30 % to lengthen
+# the edge and leave room for the wires from the pins, as the routing of a
+# core at 40 % had not finished.
 ifeq ($(DESIGN_NAME),lhn_fabric)
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
-export CORE_UTILIZATION    = 40
+export CORE_UTILIZATION    = 30
 endif
 
 export CORE_UTILIZATION   ?= 45
