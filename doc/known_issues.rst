@@ -228,15 +228,19 @@ each.
        section 4). Before the table rows were changed they took 26 to 151 s
        at a load average of 2 to 5. Not measured again at a low load.
    * - 15
-     - The seed sweep has been run on 2 seeds per random scenario in
-       Verilator and 1 in the second simulator, on older RTL
-     - ``make sweep`` asks for 20 and 5. A 20,000-cycle run took 70 to 400
-       s on the loaded machine, so the rest did not fit in the time set
-       for the run (Lisburn-HN Verification Plan, seed sweep). The sweep
-       ran on the RTL of commit df00fcb, before the RAS, range walk, write
-       table and link queue changes. A sweep of the RTL as shipped was
-       started in Verilator and stopped before any run ended, to free the
-       machine for the CI run, so none has been made on this RTL.
+     - The seed sweep of the RTL as shipped has run 3 to 4 seeds per random
+       scenario in Verilator and 2 in the second simulator, of the 20 and 5
+       asked for
+     - ``make sweep`` ran on the RTL of commit 2649ddb at 20,000 cycles per
+       run from seed 1000 (Lisburn-HN Verification Plan, seed sweep). Seeds
+       1000 to 1002 ran for every scenario in Verilator, and seed 1003 for
+       every scenario but rand_reset and rand_slow_writes. Seeds 1000 and
+       1001 ran for every scenario in the second simulator, and seed 1002
+       for rand_coherence and rand_one_line. All 72 runs passed. At a load
+       average of 10 to 39 on 8 cores a run took 77 to 923 s in Verilator
+       and 128 to 1,884 s in the second simulator, after a 45-minute build
+       of the Verilator bench, so the other seeds did not fit in the time
+       set for the sweep.
    * - 16
      - The reference model keeps one order of a line's waiting evictions
        where the outcomes seen cannot tell them apart

@@ -714,33 +714,53 @@ simulator. ``SIM=`` limits it to one simulator and ``LHN_JOBS`` sets the
 number of runs in parallel (2 by default). It prints one line per failing
 run and a closing count, and it is not part of CI.
 
-The sweep was run once at 20,000 cycles per run, on the RTL of commit
-df00fcb (tree a2fe3ca), with four runs in parallel on a machine at a load
-average of 17 to 30. A run took 40 to 105 s of CPU time and 70 to 400 s of
-wall-clock time, so it was stopped after the seeds given in the following
-table.
+The sweep of the RTL as shipped (commit 2649ddb) was run as two ``make
+sweep`` runs at once, one per simulator (``SIM=``), at 20,000 cycles per run
+from seed 1000, with three runs in parallel in Verilator and two in the
+second simulator. The machine was shared with other work at a load average
+of 10 to 39 on 8 cores, and the sweeps ran at a lowered priority. The
+Verilator bench took 45 minutes (1,731 s of CPU time) to build. A Verilator
+run then took 69 to 174 s of CPU time and 77 to 923 s of wall-clock time,
+and a run of the second simulator 113 to 396 s of CPU time and 128 to 1,884
+s of wall-clock time. Both sweeps were stopped at the time set for them,
+after the runs given in the following table. Every run that ended passed.
 
-==================  ===============  ==========  ==================  ==========
-Scenario            Verilator seeds  Passed      Second simulator    Passed
-==================  ===============  ==========  ==================  ==========
-rand_io_mix         1000, 1001       1000        1000                1000
-rand_reset          1000, 1001       1000        1000                1000
-the other ten       1000, 1001       1000, 1001  1000                1000
-==================  ===============  ==========  ==================  ==========
+================  ==============================  ======  ======  ====  ======  ======
+Simulator         Scenarios                       Seed    Cycles  Runs  Passed  Failed
+================  ==============================  ======  ======  ====  ======  ======
+Verilator         all 12                          1000    20,000  12    12      0
+Verilator         all 12                          1001    20,000  12    12      0
+Verilator         all 12                          1002    20,000  12    12      0
+Verilator         all but rand_reset and          1003    20,000  10    10      0
+                  rand_slow_writes
+Second simulator  all 12                          1000    20,000  12    12      0
+Second simulator  all 12                          1001    20,000  12    12      0
+Second simulator  rand_coherence, rand_one_line   1002    20,000  2     2       0
+================  ==============================  ======  ======  ====  ======  ======
 
-Seeds 1002 to 1019 in Verilator and 1001 to 1004 in the second simulator
-were not run, so the sweep of 20 and 5 seeds per scenario has not been met.
-Both failures came from faults of the reference model, which handled a
-retried eviction against the ordering rules of the interface
-specification, and both were fixed. rand_io_mix with seed 1001 had also
-failed once in the second simulator on read data. Run again on the RTL of
-commit fdfee81 with ``+trace_line``, it showed an I/O write burst (WRAP, 16
-beats of 32 bytes over eight lines) whose bytes never reached two of its
-lines, although its B response was OKAY. The I/O port change of commit
-2b3adc5 alone clears the failure on that RTL, and io_wrap_ring fails when
-that change is taken out of the RTL of commit 10c7470. The two seeds stay in the test list
-as rand_io_mix_s1001 and rand_reset_s1001. After the fixes they passed in
-both simulators, as did rand_maint_s12, rand_errors, env_selftest and the
+rand_reset and rand_slow_writes on seed 1003 in Verilator and rand_large and
+rand_same_set on seed 1002 in the second simulator were stopped before their
+end and have no result, and the other eight scenarios of seed 1002 did not
+start there. Seeds 1004 to 1019 in Verilator and seeds 1003 and 1004
+in the second simulator were not run. The sweep of 20 and 5 seeds per
+scenario has therefore not been met on this RTL. No run failed, so no seed
+was added to the test list.
+
+An earlier sweep ran on the RTL of commit df00fcb (tree a2fe3ca), with four
+runs in parallel at a load average of 17 to 30, on seeds 1000 and 1001 in
+Verilator and seed 1000 in the second simulator. rand_io_mix and rand_reset
+failed in Verilator on seed 1001, and every other run passed. Both failures
+came from faults of the reference model, which handled a retried eviction
+against the ordering rules of the interface specification, and both were
+fixed. rand_io_mix with seed 1001 had also failed once in the second
+simulator on read data. Run again on the RTL of commit fdfee81 with
+``+trace_line``, it showed an I/O write burst (WRAP, 16 beats of 32 bytes
+over eight lines) whose bytes never reached two of its lines, although its B
+response was OKAY. The I/O port change of commit 2b3adc5 alone clears the
+failure on that RTL, and io_wrap_ring fails when that change is taken out of
+the RTL of commit 10c7470. The two seeds stay in the test list as
+rand_io_mix_s1001 and rand_reset_s1001. After the fixes they passed in both
+simulators, as did rand_maint_s12, rand_errors, env_selftest and the
 eviction tests rand_coherence, dt_evictions, cc_wb_cross_fwd,
 cc_wb_cross_once_clean and dr9_wb_reorder. The other tests were not run
 again on the fixed model.
