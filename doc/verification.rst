@@ -876,8 +876,7 @@ runner beside the final CI run. lat_slc_hit measured 17 cycles and
 lat_forward 8 cycles port to port and 24 cycles whole on each of seeds 1 to
 19 and their listed seed. bw_slc_hit measured 4.00 on each of seeds 1 to 12,
 with no retry, and the runs of seeds 13 to 19 and 203 were stopped to free
-the machine for the CI run. The Verilator runs of these seeds were not made
-on this RTL. Every run made passed.
+the machine for the CI run. Every run made passed.
 
 After the change, smoke_read, dt_reads, dr2_fair_background, rand_coherence,
 rand_same_set, rand_tracker_full, fair_one_line and fair_one_line_atomic passed
@@ -889,6 +888,21 @@ the second simulator reached the 900 s limit after 45 s of CPU time on the
 loaded machine, and it passed when run again with a limit of 2,700 s. The rest
 of ``make test``, ``make coverage`` and ``make mutants`` were not run on this
 RTL.
+
+On the RTL as shipped (commit 2649ddb) the three tests were also run in
+Verilator, with the runner of ``make test`` given a list of the seeds, one to
+three runs at a time beside the seed sweep. The seeds and figures are given in the following table.
+Every run passed. Every bw_slc_hit run measured 4.00 with no retry counted
+by the reference model, so its minimum, median and maximum are all 4.00.
+
+===========  =========================  =========================  ============
+Test         Seeds                      Figure                     Worst
+===========  =========================  =========================  ============
+lat_slc_hit  1 to 19, 201 and 203       First beat after accept    17 cycles
+lat_forward  1 to 19, 202 and 203       Port to port beyond owner  8 cycles
+lat_forward  1 to 19, 202 and 203       Whole read less the owner  24 cycles
+bw_slc_hit   1 to 19 and 203            DAT out beats per cycle    4.00 (min)
+===========  =========================  =========================  ============
 
 ============
 Cover points

@@ -70,23 +70,23 @@ The tools that run each step, and their versions, are listed in
 
 ## Results
 
-The targets are the specification's. The figures below were measured by the
-named top-level tests of `make test`, and each was the same in both
-simulators. The latency rows give the worst figure over the seeds named and
-the throughput row the minimum, median and maximum, run in both simulators
-on the RTL of commit e2767db. On the RTL as shipped (commit 2649ddb) the
-second simulator gave the same figures on every seed run (seeds 1 to 19 and
-the listed seed of the latency tests, seeds 1 to 12 of bw_slc_hit), and
-`make test` gives them on the listed seeds in both simulators. The figures of each seed are in the Lisburn-HN
+The targets are the specification's. The figures below were measured in
+Verilator on the RTL as shipped (commit 2649ddb) by the named top-level tests,
+run on the seeds given with the runner of `make test`. The latency rows give
+the worst figure over those seeds and the throughput row the minimum, median
+and maximum. The second simulator gave the same figures on every seed run
+there on this RTL (seeds 1 to 19 and the listed seed of the latency tests,
+seeds 1 to 12 of bw_slc_hit), and `make test` gives them on the listed seeds
+in both simulators. The figures of each seed are in the Lisburn-HN
 Verification Plan (seed runs of the targets). Timing was measured by `make
 synth` on the full top at the slow corner of the reference flow. Open items
 are in [doc/known_issues.rst](doc/known_issues.rst).
 
 | Target                                          | Limit        | Measured                | Measured by   |
 |-------------------------------------------------|--------------|-------------------------|---------------|
-| SLC-hit read, first beat after acceptance       | 18 cycles    | 17 cycles               | lat_slc_hit, seeds 1 to 19 and 203 |
-| Forward, port to port beyond the owner's time   | 8 cycles     | 8 cycles                | lat_forward, seeds 1 to 19 and 203 |
-| Forward, whole read less the owner's time       | 26 cycles    | 24 cycles               | lat_forward, seeds 1 to 19 and 203 |
+| SLC-hit read, first beat after acceptance       | 18 cycles    | 17 cycles               | lat_slc_hit, seeds 1 to 19, 201 and 203 |
+| Forward, port to port beyond the owner's time   | 8 cycles     | 8 cycles                | lat_forward, seeds 1 to 19, 202 and 203 |
+| Forward, whole read less the owner's time       | 26 cycles    | 24 cycles               | lat_forward, seeds 1 to 19, 202 and 203 |
 | Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 4.00 min, median and max | bw_slc_hit, seeds 1 to 19 and 203 |
 | 16 RD_UNIQUE to one line, order and retries     | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line |
 | 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line_atomic |
