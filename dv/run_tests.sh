@@ -27,7 +27,11 @@ sim2_name=${LHN_SIM2_NAME:-}
 sim2_run=${LHN_SIM2_RUN:+$(realpath "$LHN_SIM2_RUN")}
 coverage=${LHN_COVERAGE:-}
 build_root=$PWD/build/${coverage:+coverage/}sim
+
+# The second simulator makes its cache folder but not the folders above it,
+# and without them it compiles every test again without a word
 export LHN_SIM2_CACHE=$build_root/$sim2_name/cache
+[[ -n $sim2_name ]] && mkdir -p "$LHN_SIM2_CACHE"
 
 # The builds are shared by every run of the tree, and each run keeps its
 # results, logs and build marks in a folder of its own, so that two runs at
