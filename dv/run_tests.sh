@@ -118,8 +118,26 @@ verilator_build() {
 # Arguments: result file, name, simulator, top, file list, seed, plusargs
 run_job() {
   local result=$1 name=$2 sim=$3 top=$4 file_list=$5 seed=$6 start=$SECONDS log code verdict cpu
-  local -a command
+  local -a command plusargs
   shift 6
+
+  # +sim2_cycles=N runs the test for N traffic cycles in the second simulator
+  # in place of its +cycles, so that a long seed keeps its full length in
+  # Verilator, where coverage is counted
+  local sim2_cycles= plusarg
+  for plusarg in "$@"; do
+    [[ $plusarg == +sim2_cycles=* ]] && sim2_cycles=${plusarg#+sim2_cycles=}
+  done
+  for plusarg in "$@"; do
+    if [[ $plusarg == +sim2_cycles=* ]]; then
+      continue
+    elif [[ $plusarg == +cycles=* && $sim != verilator && -n $sim2_cycles ]]; then
+      plusargs+=(+cycles="$sim2_cycles")
+    else
+      plusargs+=("$plusarg")
+    fi
+  done
+  set -- "${plusargs[@]}"
   log=$run_dir/$sim/$name.log
   mkdir -p "$run_dir/$sim"
 

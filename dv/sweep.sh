@@ -45,7 +45,7 @@ while read -r -a fields; do
   for plusarg in "${fields[@]:3}"; do
     case $plusarg in
       +test=*) scenario=${plusarg#+test=}; plusargs+=("$plusarg") ;;
-      +seed=* | +cycles=*) ;;
+      +seed=* | +cycles=* | +sim2_cycles=*) ;;
       *) plusargs+=("$plusarg") ;;
     esac
   done
