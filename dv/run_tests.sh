@@ -52,10 +52,13 @@ verilator_flags=(--binary --timing --assert -Wall --x-assign unique --x-initial 
 # beside its log
 [[ -n $coverage ]] && verilator_flags+=(--coverage-line --coverage-user dv/coverage.vlt)
 
-# The benches whose tests run for minutes at -O0 get -O1 for their code run
-# in every cycle. It runs 5 to 20 times faster, but doubles the compile time
-# of a large bench, which the short tests of the others do not pay back.
+# The benches whose tests run for minutes at -O0 get -Og for their code run
+# in every cycle, which runs several times faster than -O0. -O1 runs a fifth
+# faster again but takes about twice the compile time of -Og, which the tests
+# do not pay back. The short tests of the other benches do not pay back any
+# optimization.
 optimized_benches=${LHN_OPTIMIZED_BENCHES:-tb_top tb_trkpipe tb_io_port tb_age_arb tb_fabric tb_tracker}
+optimized_level=${LHN_OPTIMIZED_LEVEL:--Og}
 
 # The C++ files of a bench are compiled one by one, because grouped files of
 # design code compile slower at both levels. The bench of testbench classes
@@ -94,7 +97,7 @@ verilator_build() {
   flock "$lock"
   if [[ ! -f $mark.built && ! -f $mark.failed ]]; then
     opt=-O0
-    [[ " $optimized_benches " == *" $top "* ]] && opt=-O1
+    [[ " $optimized_benches " == *" $top "* ]] && opt=$optimized_level
     groups=0
     [[ " $grouped_benches " == *" $top "* ]] && groups=2
     TIMEFORMAT='%U %S'
