@@ -1327,7 +1327,10 @@ at once as ``nproc`` gives but at most one per 4 GB of memory, because a
 top-level run in the second simulator can take over 4 GB. Each testbench is
 built once per simulator and shared by all its tests. Verilator builds a bench
 under a lock before its first run, and the second simulator keeps each
-compiled bench in a cache under ``build/sim``. The Verilator builds are queued
+compiled bench in a cache under ``build/sim``. The test script makes the
+cache folder before the runs, because the simulator makes only the last
+folder of the path and otherwise compiles the bench again for every test
+without a message. The Verilator builds are queued
 first, the bench with the most tests ahead because the top-level bench takes
 the longest to build. The runs in the second simulator come next and the
 Verilator runs last, each group with the random tests ahead, so that no run
@@ -1380,12 +1383,18 @@ The Verilator build options are given in the following table.
        took more CPU time on the fabric bench, at ``-O0`` and at ``-O1``. The
        self-test bench holds only testbench classes in about a hundred small
        files, which took 212 s of CPU time one by one and 57 s in two groups.
-   * - C++ ``-O1`` for the code run in every cycle of the top-level bench and
+   * - C++ ``-Og`` for the code run in every cycle of the top-level bench and
        of the unit benches of the tracker pipeline, I/O port, age arbiter,
        fabric and tracker, ``-O0`` for the rest
      - These benches run tests for minutes at ``-O0`` and 5 to 20 times
        faster at ``-O1``, which doubles the compile time of a large bench.
-       The tests of the other unit benches run for seconds.
+       ``-Og`` compiles in about half the time of ``-O1`` and runs about a
+       fifth slower. The tracker pipeline bench with coverage took 91 s of
+       build CPU time at ``-O1``, about 20 s of it the run-time library, and
+       31 s at ``-Og`` with the library from the cache, and three of its tests
+       took 9 s each at ``-O1`` and 11 s at ``-Og``. The largest C++ file of
+       the top-level bench took 29 s at ``-O1`` and 17 s at ``-Og``. The
+       tests of the other unit benches run for seconds.
    * - Verilator run-time library at ``-O1``, compiled through ccache
      - Every bench compiles the same library, about 20 s of CPU time, so
        all benches after the first take it from the cache of the tree.
@@ -1419,7 +1428,12 @@ Random test length
 
 Each random test runs on one seed for the traffic cycles given with
 ``+cycles`` in its test list, followed by the read-back of every line it
-touched. The cycles are sized so that each seed completes at least 1,000
+touched. A line may also give ``+sim2_cycles``, which the test script passes
+as the cycle count in the second simulator only. The two regression seeds
+rand_io_mix_s1001 and rand_reset_s1001 run for 20,000 cycles in Verilator,
+where coverage is counted, and for 4,000 in the second simulator, the length
+of rand_io_mix and rand_reset. ``make sweep`` runs seed 1001 of both
+scenarios for 20,000 cycles in both simulators. The cycles are sized so that each seed completes at least 1,000
 requests, except rand_one_line, where every requester contends for one line
 and 8,000 cycles complete about 300. The transactions completed per seed are
 given in the following table, with the retries and credit grants among them.
@@ -1608,9 +1622,8 @@ rand_io_mix on seed 1001, 20,000 cycles    177 s
 =========================================  ===========
 
 Every Verilator bench is built once per run, and the second simulator
-compiles each bench once into its cache. The mutants run in the second
-simulator, and lint and the elaboration check build no bench, so no bench is
-built twice. ``make coverage`` reads the data of the test stage. The
-20,000-cycle seeds stay in the test list as known issues, because a failing
-test stays in the suite. Shorter random runs were not adopted, because
-coverage could not be measured with them.
+compiles each bench once into its cache. Before the cache folder was made by
+the test script, the second simulator compiled the bench for every test,
+because the folder above the cache did not exist. The mutants run in the
+second simulator, and lint and the elaboration check build no bench, so no
+bench is built twice. ``make coverage`` reads the data of the test stage.
