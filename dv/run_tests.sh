@@ -52,12 +52,15 @@ verilator_flags=(--binary --timing --assert -Wall --x-assign unique --x-initial 
 # beside its log
 [[ -n $coverage ]] && verilator_flags+=(--coverage-line --coverage-user dv/coverage.vlt)
 
-# The benches whose tests run for minutes at -O0 get -Og for their code run
-# in every cycle, which runs several times faster than -O0. -O1 runs a fifth
-# faster again but takes about twice the compile time of -Og, which the tests
-# do not pay back. The short tests of the other benches do not pay back any
-# optimization.
-optimized_benches=${LHN_OPTIMIZED_BENCHES:-tb_top tb_trkpipe tb_io_port tb_age_arb tb_fabric tb_tracker}
+# The benches whose tests run for minutes at -O0 get -O1 or -Og for their
+# code run in every cycle, which runs several times faster than -O0. On the
+# unit benches -Og compiles in about half the time of -O1 and runs a fifth
+# slower, which their few tests do not pay back. The top-level bench keeps
+# -O1, because at -Og its random tests took two to three times the CPU time.
+# The short tests of the other benches do not pay back any optimization.
+top_benches=${LHN_TOP_BENCHES:-tb_top}
+top_level=${LHN_TOP_LEVEL:--O1}
+optimized_benches=${LHN_OPTIMIZED_BENCHES:-tb_trkpipe tb_io_port tb_age_arb tb_fabric tb_tracker}
 optimized_level=${LHN_OPTIMIZED_LEVEL:--Og}
 
 # The C++ files of a bench are compiled one by one, because grouped files of
@@ -98,6 +101,7 @@ verilator_build() {
   if [[ ! -f $mark.built && ! -f $mark.failed ]]; then
     opt=-O0
     [[ " $optimized_benches " == *" $top "* ]] && opt=$optimized_level
+    [[ " $top_benches " == *" $top "* ]] && opt=$top_level
     groups=0
     [[ " $grouped_benches " == *" $top "* ]] && groups=2
     TIMEFORMAT='%U %S'
