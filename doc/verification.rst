@@ -1383,18 +1383,21 @@ The Verilator build options are given in the following table.
        took more CPU time on the fabric bench, at ``-O0`` and at ``-O1``. The
        self-test bench holds only testbench classes in about a hundred small
        files, which took 212 s of CPU time one by one and 57 s in two groups.
-   * - C++ ``-Og`` for the code run in every cycle of the top-level bench and
-       of the unit benches of the tracker pipeline, I/O port, age arbiter,
-       fabric and tracker, ``-O0`` for the rest
+   * - C++ ``-O1`` for the code run in every cycle of the top-level bench,
+       ``-Og`` for that of the unit benches of the tracker pipeline, I/O port,
+       age arbiter, fabric and tracker, ``-O0`` for the rest
      - These benches run tests for minutes at ``-O0`` and 5 to 20 times
        faster at ``-O1``, which doubles the compile time of a large bench.
-       ``-Og`` compiles in about half the time of ``-O1`` and runs about a
-       fifth slower. The tracker pipeline bench with coverage took 91 s of
-       build CPU time at ``-O1``, about 20 s of it the run-time library, and
-       31 s at ``-Og`` with the library from the cache, and three of its tests
-       took 9 s each at ``-O1`` and 11 s at ``-Og``. The largest C++ file of
-       the top-level bench took 29 s at ``-O1`` and 17 s at ``-Og``. The
-       tests of the other unit benches run for seconds.
+       On the unit benches ``-Og`` compiles in about half the time of ``-O1``
+       and runs about a fifth slower. The tracker pipeline bench with
+       coverage took 91 s of build CPU time at ``-O1``, about 20 s of it the
+       run-time library, and 31 s at ``-Og`` with the library from the
+       cache, and three of its tests took 9 s each at ``-O1`` and 11 s at
+       ``-Og``. The top-level bench took 1,576 s at ``-Og``, against 2,067 s
+       at ``-O1`` in the last CI run, but rand_coherence and rand_large then
+       took 34 s and 38 s of CPU time, against about 13 s for a random test
+       at ``-O1``, so it keeps ``-O1``. The tests of the other unit benches
+       run for seconds.
    * - Verilator run-time library at ``-O1``, compiled through ccache
      - Every bench compiles the same library, about 20 s of CPU time, so
        all benches after the first take it from the cache of the tree.
