@@ -1534,10 +1534,12 @@ the whole run.
 
 The 2-core runs were pinned with ``taskset -c 0,1`` while other work loaded
 the remaining six cores. From the CPU time of the last 8-core run, a 2-core
-run would take about 48 minutes, because the builds end long before
-the runs and the critical path is the CPU time itself. The gains of the
-single build and run options were measured one job at a time and are given
-in the following table.
+run would take about two hours, because the builds end long before the runs
+and the critical path is the CPU time itself. The gains of the single build
+and run options were measured one job at a time and are given in the
+following table, in CPU time. The later rows were measured beside other work
+at a load average of 25 to 40 on 8 cores, where the same build took up to a
+quarter more or less CPU time from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -1568,6 +1570,41 @@ in the following table.
    * - The 30 mutant test runs, in full and ending at the first error
      - 253 s
      - 32 s
+   * - smoke_read in the second simulator, bench compiled for the run and
+       taken from the cache
+     - 14.9 s
+     - 6.2 s
+   * - rand_io_mix_s1001 and rand_reset_s1001 in the second simulator,
+       20,000 and 4,000 cycles
+     - not measured on this RTL
+     - 74 s and 106 s
+   * - Tracker pipeline bench build with coverage, ``-O1`` and ``-Og``
+     - 91 s
+     - 31 s
+   * - trkpipe_same_set, trkpipe_mixed and trkpipe_mixed_b, ``-O1`` and
+       ``-Og``
+     - 27 s
+     - 33 s
+   * - Tracker bench build with coverage, ``-O1`` and ``-Og``, in two runs
+       of ``.ci/run``
+     - 300 s
+     - 221 s
+   * - Top-level bench build with coverage, ``-O1`` (last CI run) and
+       ``-Og``, not adopted
+     - 2,067 s
+     - 1,576 s
+   * - rand_coherence and rand_large in Verilator, ``-O1`` (a random test in
+       the earlier measurement) and ``-Og``
+     - about 13 s each
+     - 34 s and 38 s
+   * - rand_coherence for 1,500 cycles in the second simulator with its
+       compile, as run and without cover statements, not adopted
+     - 44.2 s
+     - 44.7 s
+   * - The same run as run and with the simulator's own checks off, not
+       adopted
+     - 44.2 s
+     - 44.3 s
 
 A run on 2 cores (``taskset -c 6,7``) of commit 70c23ca, from a clean clone
 with an empty home directory, was stopped after 60 minutes. Other work held
