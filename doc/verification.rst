@@ -1589,6 +1589,10 @@ quarter more or less CPU time from run to run.
        of ``.ci/run``
      - 300 s
      - 221 s
+   * - Fabric bench build with coverage, ``-O1`` and ``-Og``, in two runs of
+       ``.ci/run``
+     - 484 s
+     - 249 s
    * - Top-level bench build with coverage, ``-O1`` (last CI run) and
        ``-Og``, not adopted
      - 2,067 s
