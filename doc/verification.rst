@@ -1593,6 +1593,10 @@ quarter more or less CPU time from run to run.
        ``.ci/run``
      - 484 s
      - 249 s
+   * - I/O port bench build with coverage, ``-O1`` and ``-Og``, in two runs
+       of ``.ci/run``
+     - 482 s
+     - 297 s
    * - Top-level bench build with coverage, ``-O1`` (last CI run) and
        ``-Og``, not adopted
      - 2,067 s
