@@ -1531,6 +1531,13 @@ the whole run.
        signal from that work and run again alone (136 passed), and
        ``make coverage`` read both runs (met). Builds about 4,500 s of the
        CPU time, second-simulator runs about 7,200 s
+   * - Cuts of the compile cache, regression seeds and unit bench level
+       (commit 3a5a276), coverage in the test stage
+     - 2
+     - stopped after 3,587 s
+     - 5,300 s until stopped
+     - Load average 37 at the start. Lint 150 s, test stage stopped after
+       23 builds (3,579 s) and 37 second-simulator runs (1,542 s)
 
 The 2-core runs were pinned with ``taskset -c 0,1`` while other work loaded
 the remaining six cores. From the CPU time of the last 8-core run, a 2-core
@@ -1613,6 +1620,19 @@ quarter more or less CPU time from run to run.
        adopted
      - 44.2 s
      - 44.3 s
+
+The cuts of the compile cache, the regression seeds and the unit bench level
+are estimated from the single jobs above at about 2,000 s of CPU time, which
+would bring the last CI run to about 11,800 s, about 100 minutes on 2 cores.
+A run of commit 3a5a276 on 2 cores (``taskset -c 6,7``) from a clean clone
+with an empty home directory was started at a load average of 37 on the 8
+cores and stopped after 60 minutes, before the end of its test stage.
+``make lint`` took 156 s and 150 s of CPU time. The test stage had built
+23 benches in 3,579 s of CPU time (the top-level bench 1,897 s at ``-O1``,
+against 2,067 s in the last CI run) and had finished 37 second-simulator
+runs in 1,542 s, every one of which passed. A run of the tree before the cuts
+on 8 cores, at a load average of 20 to 40, lost its top-level bench to the
+build limit of 3,600 s, so it gives no figure either.
 
 A run on 2 cores (``taskset -c 6,7``) of commit 70c23ca, from a clean clone
 with an empty home directory, was stopped after 60 minutes. Other work held
