@@ -1490,7 +1490,10 @@ at once as ``nproc`` gives but at most one per 4 GB of memory, because a
 top-level run in the second simulator can take over 4 GB. Each testbench is
 built once per simulator and shared by all its tests. Verilator builds a bench
 under a lock before its first run, and the second simulator keeps each
-compiled bench in a cache under ``build/sim``. The Verilator builds are queued
+compiled bench in a cache under ``build/sim``. The test script makes the
+cache folder before the runs, because the simulator makes only the last
+folder of the path and otherwise compiles the bench again for every test
+without a message. The Verilator builds are queued
 first, the bench with the most tests ahead because the top-level bench takes
 the longest to build. The runs in the second simulator come next and the
 Verilator runs last, each group with the random tests ahead, so that no run
@@ -1543,12 +1546,21 @@ The Verilator build options are given in the following table.
        took more CPU time on the fabric bench, at ``-O0`` and at ``-O1``. The
        self-test bench holds only testbench classes in about a hundred small
        files, which took 212 s of CPU time one by one and 57 s in two groups.
-   * - C++ ``-O1`` for the code run in every cycle of the top-level bench and
-       of the unit benches of the tracker pipeline, I/O port, age arbiter,
-       fabric and tracker, ``-O0`` for the rest
+   * - C++ ``-O1`` for the code run in every cycle of the top-level bench,
+       ``-Og`` for that of the unit benches of the tracker pipeline, I/O port,
+       age arbiter, fabric and tracker, ``-O0`` for the rest
      - These benches run tests for minutes at ``-O0`` and 5 to 20 times
        faster at ``-O1``, which doubles the compile time of a large bench.
-       The tests of the other unit benches run for seconds.
+       On the unit benches ``-Og`` compiles in about half the time of ``-O1``
+       and runs about a fifth slower. The tracker pipeline bench with
+       coverage took 91 s of build CPU time at ``-O1``, about 20 s of it the
+       run-time library, and 31 s at ``-Og`` with the library from the
+       cache, and three of its tests took 9 s each at ``-O1`` and 11 s at
+       ``-Og``. The top-level bench took 1,576 s at ``-Og``, against 2,067 s
+       at ``-O1`` in the last CI run, but rand_coherence and rand_large then
+       took 34 s and 38 s of CPU time, against about 13 s for a random test
+       at ``-O1``, so it keeps ``-O1``. The tests of the other unit benches
+       run for seconds.
    * - Verilator run-time library at ``-O1``, compiled through ccache
      - Every bench compiles the same library, about 20 s of CPU time, so
        all benches after the first take it from the cache of the tree.
@@ -1582,7 +1594,12 @@ Random test length
 
 Each random test runs on one seed for the traffic cycles given with
 ``+cycles`` in its test list, followed by the read-back of every line it
-touched. The cycles are sized so that each seed completes at least 1,000
+touched. A line may also give ``+sim2_cycles``, which the test script passes
+as the cycle count in the second simulator only. The two regression seeds
+rand_io_mix_s1001 and rand_reset_s1001 run for 20,000 cycles in Verilator,
+where coverage is counted, and for 4,000 in the second simulator, the length
+of rand_io_mix and rand_reset. ``make sweep`` runs seed 1001 of both
+scenarios for 20,000 cycles in both simulators. The cycles are sized so that each seed completes at least 1,000
 requests, except rand_one_line, where every requester contends for one line
 and 8,000 cycles complete about 300. The transactions completed per seed are
 given in the following table, with the retries and credit grants among them.
@@ -1714,13 +1731,22 @@ the whole run.
        signal from that work and run again alone (136 passed), and
        ``make coverage`` read both runs (met). Builds about 4,500 s of the
        CPU time, second-simulator runs about 7,200 s
+   * - Cuts of the compile cache, regression seeds and unit bench level
+       (commit 3a5a276), coverage in the test stage
+     - 2
+     - stopped after 3,587 s
+     - 5,300 s until stopped
+     - Load average 37 at the start. Lint 150 s, test stage stopped after
+       23 builds (3,579 s) and 37 second-simulator runs (1,542 s)
 
 The 2-core runs were pinned with ``taskset -c 0,1`` while other work loaded
 the remaining six cores. From the CPU time of the last 8-core run, a 2-core
-run would take about 48 minutes, because the builds end long before
-the runs and the critical path is the CPU time itself. The gains of the
-single build and run options were measured one job at a time and are given
-in the following table.
+run would take about two hours, because the builds end long before the runs
+and the critical path is the CPU time itself. The gains of the single build
+and run options were measured one job at a time and are given in the
+following table, in CPU time. The later rows were measured beside other work
+at a load average of 25 to 40 on 8 cores, where the same build took up to a
+quarter more or less CPU time from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -1751,6 +1777,62 @@ in the following table.
    * - The 30 mutant test runs, in full and ending at the first error
      - 253 s
      - 32 s
+   * - smoke_read in the second simulator, bench compiled for the run and
+       taken from the cache
+     - 14.9 s
+     - 6.2 s
+   * - rand_io_mix_s1001 and rand_reset_s1001 in the second simulator,
+       20,000 and 4,000 cycles
+     - not measured on this RTL
+     - 74 s and 106 s
+   * - Tracker pipeline bench build with coverage, ``-O1`` and ``-Og``
+     - 91 s
+     - 31 s
+   * - trkpipe_same_set, trkpipe_mixed and trkpipe_mixed_b, ``-O1`` and
+       ``-Og``
+     - 27 s
+     - 33 s
+   * - Tracker bench build with coverage, ``-O1`` and ``-Og``, in two runs
+       of ``.ci/run``
+     - 300 s
+     - 221 s
+   * - Fabric bench build with coverage, ``-O1`` and ``-Og``, in two runs of
+       ``.ci/run``
+     - 484 s
+     - 249 s
+   * - I/O port bench build with coverage, ``-O1`` and ``-Og``, in two runs
+       of ``.ci/run``
+     - 482 s
+     - 297 s
+   * - Top-level bench build with coverage, ``-O1`` (last CI run) and
+       ``-Og``, not adopted
+     - 2,067 s
+     - 1,576 s
+   * - rand_coherence and rand_large in Verilator, ``-O1`` (a random test in
+       the earlier measurement) and ``-Og``
+     - about 13 s each
+     - 34 s and 38 s
+   * - rand_coherence for 1,500 cycles in the second simulator with its
+       compile, as run and without cover statements, not adopted
+     - 44.2 s
+     - 44.7 s
+   * - The same run as run and with the simulator's own checks off, not
+       adopted
+     - 44.2 s
+     - 44.3 s
+
+The cuts of the compile cache, the regression seeds and the unit bench level
+are estimated from the single jobs above at about 2,000 s of CPU time, which
+would bring the last CI run to about 11,800 s, about 100 minutes on 2 cores.
+A run of commit 3a5a276 on 2 cores (``taskset -c 6,7``) from a clean clone
+with an empty home directory was started at a load average of 37 on the 8
+cores and stopped after 60 minutes, before the end of its test stage.
+``make lint`` took 156 s and 150 s of CPU time. The test stage had built
+23 benches in 3,579 s of CPU time (the top-level bench 1,897 s at ``-O1``,
+against 2,067 s in the last CI run) and had finished 37 second-simulator
+runs in 1,542 s, every one of which passed. A run of the tree before the cuts
+on 8 cores, at a load average of 20 to 40, lost its top-level bench to the
+build limit of 3,600 s, so it gives no figure either.
 
 A run on 2 cores (``taskset -c 6,7``) of commit 70c23ca, from a clean clone
 with an empty home directory, was stopped after 60 minutes. Other work held
@@ -1808,9 +1890,8 @@ rand_io_mix on seed 1001, 20,000 cycles    177 s
 =========================================  ===========
 
 Every Verilator bench is built once per run, and the second simulator
-compiles each bench once into its cache. The mutants run in the second
-simulator, and lint and the elaboration check build no bench, so no bench is
-built twice. ``make coverage`` reads the data of the test stage. The
-20,000-cycle seeds stay in the test list as known issues, because a failing
-test stays in the suite. Shorter random runs were not adopted, because
-coverage could not be measured with them.
+compiles each bench once into its cache. Before the cache folder was made by
+the test script, the second simulator compiled the bench for every test,
+because the folder above the cache did not exist. The mutants run in the
+second simulator, and lint and the elaboration check build no bench, so no
+bench is built twice. ``make coverage`` reads the data of the test stage.

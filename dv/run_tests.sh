@@ -27,7 +27,11 @@ sim2_name=${LHN_SIM2_NAME:-}
 sim2_run=${LHN_SIM2_RUN:+$(realpath "$LHN_SIM2_RUN")}
 coverage=${LHN_COVERAGE:-}
 build_root=$PWD/build/${coverage:+coverage/}sim
+
+# The second simulator makes its cache folder but not the folders above it,
+# and without them it compiles every test again without a word
 export LHN_SIM2_CACHE=$build_root/$sim2_name/cache
+[[ -n $sim2_name ]] && mkdir -p "$LHN_SIM2_CACHE"
 
 # The builds are shared by every run of the tree, and each run keeps its
 # results, logs and build marks in a folder of its own, so that two runs at
@@ -48,10 +52,16 @@ verilator_flags=(--binary --timing --assert -Wall --x-assign unique --x-initial 
 # beside its log
 [[ -n $coverage ]] && verilator_flags+=(--coverage-line --coverage-user dv/coverage.vlt)
 
-# The benches whose tests run for minutes at -O0 get -O1 for their code run
-# in every cycle. It runs 5 to 20 times faster, but doubles the compile time
-# of a large bench, which the short tests of the others do not pay back.
-optimized_benches=${LHN_OPTIMIZED_BENCHES:-tb_top tb_trkpipe tb_io_port tb_age_arb tb_fabric tb_tracker}
+# The benches whose tests run for minutes at -O0 get -O1 or -Og for their
+# code run in every cycle, which runs several times faster than -O0. On the
+# unit benches -Og compiles in about half the time of -O1 and runs a fifth
+# slower, which their few tests do not pay back. The top-level bench keeps
+# -O1, because at -Og its random tests took two to three times the CPU time.
+# The short tests of the other benches do not pay back any optimization.
+top_benches=${LHN_TOP_BENCHES:-tb_top}
+top_level=${LHN_TOP_LEVEL:--O1}
+optimized_benches=${LHN_OPTIMIZED_BENCHES:-tb_trkpipe tb_io_port tb_age_arb tb_fabric tb_tracker}
+optimized_level=${LHN_OPTIMIZED_LEVEL:--Og}
 
 # The C++ files of a bench are compiled one by one, because grouped files of
 # design code compile slower at both levels. The bench of testbench classes
@@ -90,7 +100,8 @@ verilator_build() {
   flock "$lock"
   if [[ ! -f $mark.built && ! -f $mark.failed ]]; then
     opt=-O0
-    [[ " $optimized_benches " == *" $top "* ]] && opt=-O1
+    [[ " $optimized_benches " == *" $top "* ]] && opt=$optimized_level
+    [[ " $top_benches " == *" $top "* ]] && opt=$top_level
     groups=0
     [[ " $grouped_benches " == *" $top "* ]] && groups=2
     TIMEFORMAT='%U %S'
@@ -114,8 +125,26 @@ verilator_build() {
 # Arguments: result file, name, simulator, top, file list, seed, plusargs
 run_job() {
   local result=$1 name=$2 sim=$3 top=$4 file_list=$5 seed=$6 start=$SECONDS log code verdict cpu
-  local -a command
+  local -a command plusargs
   shift 6
+
+  # +sim2_cycles=N runs the test for N traffic cycles in the second simulator
+  # in place of its +cycles, so that a long seed keeps its full length in
+  # Verilator, where coverage is counted
+  local sim2_cycles= plusarg
+  for plusarg in "$@"; do
+    [[ $plusarg == +sim2_cycles=* ]] && sim2_cycles=${plusarg#+sim2_cycles=}
+  done
+  for plusarg in "$@"; do
+    if [[ $plusarg == +sim2_cycles=* ]]; then
+      continue
+    elif [[ $plusarg == +cycles=* && $sim != verilator && -n $sim2_cycles ]]; then
+      plusargs+=(+cycles="$sim2_cycles")
+    else
+      plusargs+=("$plusarg")
+    fi
+  done
+  set -- "${plusargs[@]}"
   log=$run_dir/$sim/$name.log
   mkdir -p "$run_dir/$sim"
 
