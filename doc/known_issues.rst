@@ -49,9 +49,10 @@ each.
    * - 1
      - The full top meets 480 MHz at the slow corner in the synthesis
        estimate only, by 25.3 ps
-     - Measured by ``make synth`` twice on the RTL as shipped (commit
-       2649ddb, estimate after buffering, 2,067,835 cells, 2,572,894 um2),
-       with 25.3 ps of setup slack in both runs. The worst path runs from a
+     - Measured by ``make synth`` twice on the RTL of commit 2649ddb and
+       once on the RTL as shipped (commit c5079af), estimate after
+       buffering, 2,067,835 cells, 2,572,894 um2, with 25.3 ps of setup
+       slack in all three runs. The worst path runs from a
        flop straight to the slice's event output, so its slack is set by the
        budget at the slice border and by placement. The worst path between
        registers had 34.8 ps. Slack on single paths moved by 20 to 50 ps
