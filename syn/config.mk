@@ -39,6 +39,15 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # -----------------------------------------------------------------------------
+# Clock tree
+# -----------------------------------------------------------------------------
+
+# Port budgets count from a register's clock pin once the tree is built, and
+# timing is repaired after that in port_reference.tcl instead of in the step
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL        = $(repo_root)/syn/port_reference.tcl
+
+# -----------------------------------------------------------------------------
 # Macros
 # -----------------------------------------------------------------------------
 

@@ -34,10 +34,22 @@ set output_min_share -0.02
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-set_input_delay  -max [expr {$clock_period * $input_max_share}]  -clock clk $data_inputs
-set_input_delay  -min [expr {$clock_period * $input_min_share}]  -clock clk $data_inputs
-set_output_delay -max [expr {$clock_period * $output_max_share}] -clock clk $data_outputs
-set_output_delay -min [expr {$clock_period * $output_min_share}] -clock clk $data_outputs
+# In the full top the sender and the receiver of a port hang on the same clock
+# tree, so a budget counts from the clock edge at the unit's registers, not at
+# its clock port. Before the clock tree is built the two are the same. After
+# it, port_reference.tcl names a register clock pin of mean insertion delay in
+# ::port_reference_pin and reads this file again, and every port delay then
+# refers to that pin. The pin follows the tree at both corners, which a fixed
+# source latency on a virtual clock would not.
+set reference_args {}
+if {[info exists ::port_reference_pin]} {
+  set reference_args [list -reference_pin [get_pins $::port_reference_pin]]
+}
+
+set_input_delay  -max [expr {$clock_period * $input_max_share}]  -clock clk {*}$reference_args $data_inputs
+set_input_delay  -min [expr {$clock_period * $input_min_share}]  -clock clk {*}$reference_args $data_inputs
+set_output_delay -max [expr {$clock_period * $output_max_share}] -clock clk {*}$reference_args $data_outputs
+set_output_delay -min [expr {$clock_period * $output_min_share}] -clock clk {*}$reference_args $data_outputs
 
 # rst_n is asserted asynchronously. At a unit top it stands for the output of
 # the reset synchronizer and is released on a clock edge, so its recovery and
