@@ -56,27 +56,29 @@ each.
        pipeline's init flag, and the range walk takes one cycle more before
        its first hold.
    * - 2
-     - The tracker misses WC setup by 3.2 ps after layout, and has no
-       proof yet
-     - Earlier runs on the RTL of commit f2ad77b ended with 1,988 router
-       violations with the macro placer's placement of 29 register files, and
-       with 1,528 with 17 register files in two columns at the core edges, when
-       detailed routing was stopped before its fifth pass. With the right
-       column's pin edge moved off the M3 and M5 tracks, ``make pnr
-       TOP=lhn_tracker`` on the RTL of commit 10c7470 routed with no violation
-       after eight passes. The flow's final report gave -3.24 ps of setup
-       slack at WC, on the input ``da_trk_buf_wr_valid``, whose path holds 30
-       hold buffers (issue 18). Sign-off timing gave the same -3.2 ps, with
-       hold met at both corners, setup met at BC and no unrouted net. Its
-       proof had not finished when this list was written.
+     - The tracker's closing layout comes from a run resumed by hand at
+       detailed routing, not from one run of ``make pnr``
+     - ``make pnr TOP="lhn_pipe lhn_tracker"`` on the RTL as shipped (commit
+       2649ddb), with the port budgets counted from a register's clock pin,
+       left the tracker with 244 router violations near one crowded spot, and
+       extraction refused its shorts. The same flow, resumed by hand from its
+       global routing in the same work folder with ``route_again.tcl`` added,
+       repeated the 244 violations and cleared them in a second detailed
+       routing. That layout has every net routed, no router violation, 41.0 ps
+       of setup and 62.3 ps of hold slack at WC, and 381.8 ps and 7.9 ps at BC
+       (Lisburn-HN Physical Design, layout results). Its proof, with a budget
+       of 2,400 s, had not ended when this list was written. A fresh ``make
+       pnr TOP=lhn_tracker``, which now runs ``route_again.tcl`` by itself,
+       was not run.
    * - 3
-     - The pipeline misses WC setup by 1.2 ps after layout, the fabric has no
-       routed layout, the I/O port no proof, and the SLC data array misses
-       the clock after layout
-     - ``lhn_pipe`` (RTL of commit 10c7470) routes with no router violation,
-       but its output ``pipe_trk_cam_line[33]`` misses by 1.2 ps at WC (issue
-       18), and its proof ran out of its 1,800 s budget (issue 19). It was laid
-       out once. ``lhn_fabric`` stopped at pin placement in its first run, and
+     - The fabric has no routed layout, the I/O port no proof, and the SLC
+       data array misses the clock after layout
+     - ``lhn_pipe`` closes on the RTL as shipped (commit 2649ddb) with its
+       port budgets counted from a register's clock pin (issue 18). ``make
+       pnr TOP="lhn_pipe lhn_tracker"`` routed it with no router violation
+       and no unrouted net, with 113.8 ps of setup and 43.0 ps of hold slack
+       at WC and 456.7 ps and 17.1 ps at BC, and its routed netlist was
+       proved equal to its RTL in 506 s. ``lhn_fabric`` stopped at pin placement in its first run, and
        a second run with its ports on four layers placed every port but had not
        finished when this list was written. The splitter's descriptor queue of
        the I/O port now holds only the fields it reads (commit 673c243), and
@@ -262,24 +264,23 @@ each.
        not be flagged. Found by reasoning, not run. maint_held_io_read and
        binv_held_io_read check their own reads' data exactly.
    * - 18
-     - The port budgets of a unit's layout are counted from the clock port,
-       not from the clock at the unit's flops
-     - Laid out alone, a unit charges its own clock tree to its port paths.
-       In the pipeline the clock reaches the flops up to 729 ps after the
-       port at WC, so a register-to-output path keeps 0.70 of the period
-       less that delay, and an input, whose minimum delay is 0.05 of the
-       period, needs hold buffers to reach a flop whose clock comes later
-       (a chain on ``rst_n`` in the pipeline). The tracker took 14,592 hold
-       buffers at 9,495 endpoints, which were not sorted by path. In the
-       full top, the sending and receiving flops of a port path share one
-       balanced tree, so the layout of a unit is pessimistic on setup at
-       outputs and on hold at inputs. A latency for the port budgets was
-       not set, because its value is not known before the clock tree is
-       built.
+     - A unit's port budgets count from one of its own registers' clock
+       pins, not from the full top's clock tree
+     - ``port_reference.tcl`` counts every port delay of a unit from the
+       register clock pin whose arrival at WC lies nearest the mean over the
+       unit's registers, which stands for the clock of the other side of the
+       port in the full top. The full top has not been laid out, so the
+       arrival of its clock at each unit is not known. A register whose clock
+       comes earlier than the reference loses the difference on setup at
+       inputs and on hold at outputs, and a later one gains it. In the
+       pipeline the sinks span 305.7 ps (a tag macro) to 914.5 ps at WC, with
+       the reference at 869.5 ps, and in the tracker 187.7 ps to 346.0 ps,
+       with the reference at 340.2 ps. Counted from the clock port instead,
+       the tracker took 14,592 hold buffers after its clock tree and the
+       pipeline missed WC setup by 1.2 ps at an output.
    * - 19
-     - Proofs of the larger units end without an answer on a loaded machine
-     - The proofs of the routed pipeline and of the synthesized I/O port
-       reached the 1,800 s wall budget of ``EQ_BUDGET_S`` at a load average
-       near 30 on 8 cores. Earlier runs of the I/O port ended at once on
-       the unmatched macro. A longer budget or a quieter machine was not
-       tried.
+     - The I/O port's proof ends without an answer on a loaded machine
+     - The proof of the synthesized I/O port reached the 1,800 s wall budget
+       of ``EQ_BUDGET_S`` at a load average near 30 on 8 cores, and was not
+       run again with a longer one. With ``EQ_BUDGET_S=3600`` the routed
+       pipeline was proved in 506 s at a load average near 35.
