@@ -66,10 +66,10 @@ each.
        repeated the 244 violations and cleared them in a second detailed
        routing. That layout has every net routed, no router violation, 41.0 ps
        of setup and 62.3 ps of hold slack at WC, and 381.8 ps and 7.9 ps at BC
-       (Lisburn-HN Physical Design, layout results). Its proof, with a budget
-       of 2,400 s, had not ended when this list was written. A fresh ``make
-       pnr TOP=lhn_tracker``, which now runs ``route_again.tcl`` by itself,
-       was not run.
+       (Lisburn-HN Physical Design, layout results). Its routed netlist was
+       proved equal to its RTL in 1,411 s. A fresh ``make pnr
+       TOP=lhn_tracker``, which now runs ``route_again.tcl`` by itself, was
+       not run.
    * - 3
      - The fabric has no routed layout, the I/O port no proof, and the SLC
        data array misses the clock after layout
