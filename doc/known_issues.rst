@@ -335,20 +335,3 @@ each.
        with the reference at 340.2 ps. Counted from the clock port instead,
        the tracker took 14,592 hold buffers after its clock tree and the
        pipeline missed WC setup by 1.2 ps at an output.
-   * - 19
-     - The SLC data array misses WC setup by 643 ps between its banks
-     - ``lhn_slc_data``, laid out by ``make pnr TOP=lhn_slc_data`` on the
-       RTL of commit 2649ddb with the fanout limit and the port budgets
-       counted from a register clock pin, routes with no violation, is
-       proved, and meets hold at both corners and setup at BC, but misses WC
-       setup by 642.7 ps (total -194,560.1 ps). The recovery of ``rst_n`` at
-       its FIFO pointers, the worst path of the earlier run (-2,925 ps), now
-       meets WC by 660.3 ps. The failing paths run from the bank queues
-       through the shared read and write slots to the macros of another
-       bank, across a core of 986 um on a side that its 128 macros set. A
-       register stage at each bank for the macro's inputs and read data is
-       needed and was not made. It would add a cycle to an SLC hit, whose
-       latency of 17 cycles has one cycle of margin against its limit. This
-       is the second layout of the unit that misses. The other ten units
-       close, each with a proof of its routed netlist (Lisburn-HN Physical
-       Design, layout results).
