@@ -64,7 +64,7 @@ each.
    * - 2
      - The tracker's closing layout comes from a run resumed by hand at
        detailed routing, not from one run of ``make pnr``
-     - ``make pnr TOP="lhn_pipe lhn_tracker"`` on the RTL as shipped (commit
+     - ``make pnr TOP="lhn_pipe lhn_tracker"`` on the RTL of (commit
        2649ddb), with the port budgets counted from a register's clock pin,
        left the tracker with 244 router violations near one crowded spot, and
        extraction refused its shorts. The same flow, resumed by hand from its
@@ -97,7 +97,7 @@ each.
      - ``.ci/run`` misses its 30-minute aim on 2 cores, and is estimated at
        about 100 minutes there, under CI's limit of 120 minutes with little
        room for the suite to grow
-     - A run of ``.ci/run`` on a clean clone of the RTL as shipped (commit
+     - A run of ``.ci/run`` on a clean clone of the RTL of (commit
        2649ddb), on 8 cores with other runs beside it, took 3,062 s and
        13,874 s of CPU time. Of that CPU time the Verilator builds took about
        4,500 s (the top-level bench with coverage 2,067 s) and the second

@@ -754,7 +754,7 @@ simulator. ``SIM=`` limits it to one simulator and ``LHN_JOBS`` sets the
 number of runs in parallel (2 by default). It prints one line per failing
 run and a closing count, and it is not part of CI.
 
-The sweep of the RTL as shipped (commit 2649ddb) was run as two ``make
+The sweep of the RTL of (commit 2649ddb) was run as two ``make
 sweep`` runs at once, one per simulator (``SIM=``), at 20,000 cycles per run
 from seed 1000, with three runs in parallel in Verilator and two in the
 second simulator. The machine was shared with other work at a load average
@@ -806,7 +806,7 @@ cc_wb_cross_once_clean and dr9_wb_reorder. The other tests were not run
 again on the fixed model.
 
 rand_maint and dt_maint were also run on seeds 1 to 20 at their listed
-cycle counts, on the RTL as shipped. In the second simulator all 40 runs
+cycle counts, on the RTL of that time. In the second simulator all 40 runs
 passed. In Verilator seeds 1 to 11 of both passed and seed 12 of
 rand_maint failed on the reference model fault. After the model fixes,
 seeds 12 to 20 of both passed in Verilator, run with the test runner's
@@ -909,7 +909,7 @@ lat_forward  Port to port beyond the owner  8 cycles   8 cycles (20 seeds)   8 c
 lat_forward  Whole read less the owner      26 cycles  24 cycles (20 seeds)  24 cycles (20 seeds)
 ===========  =============================  =========  ====================  =======================
 
-On the RTL as shipped (commit 2649ddb, which adds the timing changes of
+On the RTL of (commit 2649ddb, which adds the timing changes of
 the full top and the completion pass's lookup state to the RTL above), the
 three tests were run again in the second simulator only, with ``make test``'s
 runner beside the final CI run. lat_slc_hit measured 17 cycles and
@@ -929,7 +929,7 @@ loaded machine, and it passed when run again with a limit of 2,700 s. The rest
 of ``make test``, ``make coverage`` and ``make mutants`` were not run on this
 RTL.
 
-On the RTL as shipped (commit 2649ddb) the three tests were also run in
+On the RTL of (commit 2649ddb) the three tests were also run in
 Verilator, with the runner of ``make test`` given a list of the seeds, one to
 three runs at a time beside the seed sweep. The seeds and figures are given in the following table.
 Every run passed. Every bw_slc_hit run measured 4.00 with no retry counted
@@ -1723,7 +1723,7 @@ the whole run.
      - 9,993 s
      - About 85 minutes on 2 cores, of which the builds take about 4,000 s
        of CPU time
-   * - RTL as shipped (commit 2649ddb), coverage in the test stage
+   * - RTL of (commit 2649ddb), coverage in the test stage
      - 8
      - 3,062 s
      - 13,874 s
