@@ -50,7 +50,7 @@ each.
      - The full top meets 480 MHz at the slow corner in the synthesis
        estimate only, by 25.3 ps
      - Measured by ``make synth`` twice on the RTL of commit 2649ddb and
-       once on the RTL as shipped (commit c5079af), estimate after
+       once on the RTL as shipped (commit 6ceead5), estimate after
        buffering, 2,067,835 cells, 2,572,894 um2, with 25.3 ps of setup
        slack in all three runs. The worst path runs from a
        flop straight to the slice's event output, so its slack is set by the

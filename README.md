@@ -93,7 +93,7 @@ are in [doc/known_issues.rst](doc/known_issues.rst).
 | Clock at the slow corner                        | 480 MHz (2,083 ps) | met, 25.3 ps of slack | make synth    |
 
 The clock figure is of three runs of `make synth`, two on the RTL of commit
-2649ddb and one on the RTL as shipped (commit c5079af), which adds only size
+2649ddb and one on the RTL as shipped (commit 6ceead5), which adds only size
 parameters whose defaults keep the build. All three gave the same figures in
 the synthesis estimate after buffering. The full top has not been laid out.
 The synthesis figures of the full top (2,067,835 cells, 2,572,894 um2) are given
