@@ -254,6 +254,11 @@ module lhn_io_write_chk
   assert property (b_fifo_ok)
   else $error("B for ID %0h out of acceptance order", hn_io_b_id);
 
+  // Writes accepted and not yet answered never outnumber the table
+  a_table_bound :
+  assert property (SeqWidth'(accept_seq_q - b_seq_q) <= SeqWidth'(WRITES))
+  else $error("%0d writes open in a table of %0d", SeqWidth'(accept_seq_q - b_seq_q), WRITES);
+
   a_ready_after_init :
   assert property ((hn_io_aw_ready || hn_io_w_ready) |-> init_done)
   else $error("AWREADY or WREADY before the slices are initialized");

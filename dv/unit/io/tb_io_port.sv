@@ -158,6 +158,7 @@ module tb_io_port;
   int                transactions;
   logic              reset_mid;
   int                empty_beat_percent;
+  int                writes_per_stream;
   int unsigned       cycle;
   int unsigned       progress_cycle;
   logic        [7:0] memory         [logic [PA_WIDTH-1:0]];
@@ -482,7 +483,7 @@ module tb_io_port;
         int stream;
         stream = urand(Streams);
         if (urand(2) == 0) begin
-          if ((reads_out[stream] == 0) && (writes_out[stream] < 6)) begin
+          if ((reads_out[stream] == 0) && (writes_out[stream] < writes_per_stream)) begin
             issue_write(stream);
           end
         end else if ((writes_out[stream] == 0) && (reads_out[stream] < 6)) begin
@@ -621,6 +622,10 @@ module tb_io_port;
     end
     if (!$value$plusargs("empty_beat_percent=%d", empty_beat_percent)) begin
       empty_beat_percent = 0;
+    end
+    // More than the write table holds, across the streams, fills the table
+    if (!$value$plusargs("writes_per_stream=%d", writes_per_stream)) begin
+      writes_per_stream = 6;
     end
     void'($urandom(seed));
     rst_n          = 1'b0;
