@@ -1646,6 +1646,16 @@ with every partition of the module proved in one run of 8 minutes 41
 seconds on a loaded machine. The same job failed on a copy with the
 constant changed to 2. These jobs are not part of CI.
 
+The size parameters of the I/O write unit renamed the width constants of the
+lines of M028 and M030, so both rows left the table and two rows were drawn
+in the I/O port in their place (M036 and M037). M036 (the B handshake of the
+write table count taken as an OR) survived io_port, because no unit test
+kept more writes open than the write table holds. io_port_table_full lets
+each of the eight streams keep 32 writes open against a stand-in home that
+waits 200 cycles between data beats, so the table fills, and the I/O write
+unit's checker asserts that the writes open never outnumber it. The test
+passes in both simulators, and the mutant fails it with 65 writes open.
+
 Port faults
 -----------
 
