@@ -16,21 +16,17 @@ Present state
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators on the RTL as
-shipped, and no test is marked ``known``. The three tests added with the
-dirty-owner check of I/O reads (io_read_dirty_owner, perr_bad_snp_state_b
-and perr_owner_no_data_b) passed in both simulators in runs of the touched
-tests, together with rand_io_mix, rand_io_mix_s1001, rand_reset and the
-directed I/O and snoop answer error tests, but have not yet been in a
-complete ``.ci/run``. The three swept seeds that failed
+shipped, and no test is marked ``known``. The three swept seeds that failed
 before (rand_io_mix_s1001, rand_reset_s1001 and rand_maint_s12) failed on two
 faults of the reference model, which are fixed (issue 16). The read data that
 rand_io_mix_s1001 once returned in the second simulator came from an I/O
 write fault that was fixed before the last release (Lisburn-HN Verification
 Plan, seed sweep). The design passes ``make lint``, ``make elab``, ``make
 formal`` and ``make mutants``, and ``make synth`` meets the clock on the full
-top. The other items are unmet targets, steps of the release flow that have
-not been run or have not closed, and weaknesses found by reasoning or by the
-checks.
+top. ``make pnr`` closes on ten of the eleven units and misses WC setup on the
+SLC data array (issue 3). The other items are unmet targets, steps of the
+release flow that have not been run or have not closed, and weaknesses found
+by reasoning or by the checks.
 
 ==========
 Known list
