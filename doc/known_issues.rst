@@ -60,8 +60,8 @@ each.
    * - 2
      - The tracker's closing layout comes from a run resumed by hand at
        detailed routing, not from one run of ``make pnr``
-     - ``make pnr TOP="lhn_pipe lhn_tracker"`` on the RTL of (commit
-       2649ddb), with the port budgets counted from a register's clock pin,
+     - ``make pnr TOP="lhn_pipe lhn_tracker"`` on the RTL of commit
+       2649ddb, with the port budgets counted from a register's clock pin,
        left the tracker with 244 router violations near one crowded spot, and
        extraction refused its shorts. The same flow, resumed by hand from its
        global routing in the same work folder with ``route_again.tcl`` added,
@@ -93,8 +93,8 @@ each.
      - ``.ci/run`` misses its 30-minute aim on 2 cores, and is estimated at
        about 100 minutes there, under CI's limit of 120 minutes with little
        room for the suite to grow
-     - A run of ``.ci/run`` on a clean clone of the RTL of (commit
-       2649ddb), on 8 cores with other runs beside it, took 3,062 s and
+     - A run of ``.ci/run`` on a clean clone of the RTL of commit
+       2649ddb, on 8 cores with other runs beside it, took 3,062 s and
        13,874 s of CPU time. Of that CPU time the Verilator builds took about
        4,500 s (the top-level bench with coverage 2,067 s) and the second
        simulator's runs about 7,200 s. Three cuts followed. The second
@@ -273,19 +273,17 @@ each.
        section 4). Before the table rows were changed they took 26 to 151 s
        at a load average of 2 to 5. Not measured again at a low load.
    * - 15
-     - The seed sweep of the RTL as shipped has run 3 to 4 seeds per random
-       scenario in Verilator and 2 in the second simulator, of the 20 and 5
-       asked for
-     - ``make sweep`` ran on the RTL of commit 2649ddb at 20,000 cycles per
-       run from seed 1000 (Lisburn-HN Verification Plan, seed sweep). Seeds
-       1000 to 1002 ran for every scenario in Verilator, and seed 1003 for
-       every scenario but rand_reset and rand_slow_writes. Seeds 1000 and
-       1001 ran for every scenario in the second simulator, and seed 1002
-       for rand_coherence and rand_one_line. All 72 runs passed. At a load
-       average of 10 to 39 on 8 cores a run took 77 to 923 s in Verilator
-       and 128 to 1,884 s in the second simulator, after a 45-minute build
-       of the Verilator bench, so the other seeds did not fit in the time
-       set for the sweep.
+     - The seed sweep has run 7 seeds per random scenario in Verilator and 4
+       in the second simulator, of the 20 and 5 asked for
+     - ``make sweep`` ran at 20,000 cycles per run, on the RTL of commit
+       2649ddb and on the RTL as shipped (Lisburn-HN Verification Plan, seed
+       sweep). Seeds 1000 to 1006 ran for every scenario in Verilator, and
+       seed 1007 for every scenario but rand_reset and rand_slow_writes.
+       Seeds 1000 to 1003 ran for every scenario in the second simulator,
+       and seed 1004 for four scenarios. All 130 runs passed. On a shared
+       machine a run took 77 to 1,626 s in Verilator and 128 to 2,308 s in
+       the second simulator, so the other seeds did not fit in the time set
+       for the sweep.
    * - 16
      - The reference model keeps one order of a line's waiting evictions
        where the outcomes seen cannot tell them apart

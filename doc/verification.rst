@@ -754,37 +754,46 @@ simulator. ``SIM=`` limits it to one simulator and ``LHN_JOBS`` sets the
 number of runs in parallel (2 by default). It prints one line per failing
 run and a closing count, and it is not part of CI.
 
-The sweep of the RTL of (commit 2649ddb) was run as two ``make
-sweep`` runs at once, one per simulator (``SIM=``), at 20,000 cycles per run
-from seed 1000, with three runs in parallel in Verilator and two in the
-second simulator. The machine was shared with other work at a load average
-of 10 to 39 on 8 cores, and the sweeps ran at a lowered priority. The
-Verilator bench took 45 minutes (1,731 s of CPU time) to build. A Verilator
-run then took 69 to 174 s of CPU time and 77 to 923 s of wall-clock time,
-and a run of the second simulator 113 to 396 s of CPU time and 128 to 1,884
-s of wall-clock time. Both sweeps were stopped at the time set for them,
-after the runs given in the following table. Every run that ended passed.
+The sweep was run in two parts, each as two ``make sweep`` runs at once, one
+per simulator (``SIM=``), at 20,000 cycles per run and at a lowered priority
+on a machine shared with other work. The first part ran on the RTL of commit
+2649ddb from seed 1000, with three runs in parallel in Verilator and two in
+the second simulator, at a load average of 10 to 39 on 8 cores. The second
+part ran on the RTL as shipped (commit 6ceead5), which adds only size
+parameters whose defaults keep the build, from seed 1003 in Verilator and
+seed 1002 in the second simulator, with four and two runs in parallel. A
+Verilator run took 69 to 174 s of CPU time and 77 to 1,626 s of wall-clock
+time, and a run of the second simulator 103 to 396 s of CPU time and 128 to
+2,308 s of wall-clock time. Both parts were stopped at the time set for
+them, after the runs given in the following table. Every run that ended
+passed.
 
-================  ==============================  ======  ======  ====  ======  ======
-Simulator         Scenarios                       Seed    Cycles  Runs  Passed  Failed
-================  ==============================  ======  ======  ====  ======  ======
-Verilator         all 12                          1000    20,000  12    12      0
-Verilator         all 12                          1001    20,000  12    12      0
-Verilator         all 12                          1002    20,000  12    12      0
-Verilator         all but rand_reset and          1003    20,000  10    10      0
+================  ==============================  =======  ======  ====  ======  ======
+Simulator         Scenarios                       RTL      Seed    Runs  Passed  Failed
+================  ==============================  =======  ======  ====  ======  ======
+Verilator         all 12                          2649ddb  1000    12    12      0
+Verilator         all 12                          2649ddb  1001    12    12      0
+Verilator         all 12                          2649ddb  1002    12    12      0
+Verilator         all 12                          6ceead5  1003    12    12      0
+Verilator         all 12                          6ceead5  1004    12    12      0
+Verilator         all 12                          6ceead5  1005    12    12      0
+Verilator         all 12                          6ceead5  1006    12    12      0
+Verilator         all but rand_reset and          6ceead5  1007    10    10      0
                   rand_slow_writes
-Second simulator  all 12                          1000    20,000  12    12      0
-Second simulator  all 12                          1001    20,000  12    12      0
-Second simulator  rand_coherence, rand_one_line   1002    20,000  2     2       0
-================  ==============================  ======  ======  ====  ======  ======
+Second simulator  all 12                          2649ddb  1000    12    12      0
+Second simulator  all 12                          2649ddb  1001    12    12      0
+Second simulator  all 12                          6ceead5  1002    12    12      0
+Second simulator  all 12                          6ceead5  1003    12    12      0
+Second simulator  rand_coherence, rand_large,     6ceead5  1004    4     4       0
+                  rand_one_line, rand_same_set
+================  ==============================  =======  ======  ====  ======  ======
 
-rand_reset and rand_slow_writes on seed 1003 in Verilator and rand_large and
-rand_same_set on seed 1002 in the second simulator were stopped before their
-end and have no result, and the other eight scenarios of seed 1002 did not
-start there. Seeds 1004 to 1019 in Verilator and seeds 1003 and 1004
-in the second simulator were not run. The sweep of 20 and 5 seeds per
-scenario has therefore not been met on this RTL. No run failed, so no seed
-was added to the test list.
+Seed 1003 also ran in Verilator on the RTL of commit 2649ddb for the ten
+scenarios other than rand_reset and rand_slow_writes, and passed. Seeds 1008
+to 1019 in Verilator and the other eight scenarios of seed 1004 in the
+second simulator were not run. The sweep of 20 and 5 seeds per scenario has
+therefore not been met. No run failed, so no seed was added to the test
+list.
 
 An earlier sweep ran on the RTL of commit df00fcb (tree a2fe3ca), with four
 runs in parallel at a load average of 17 to 30, on seeds 1000 and 1001 in
@@ -909,8 +918,8 @@ lat_forward  Port to port beyond the owner  8 cycles   8 cycles (20 seeds)   8 c
 lat_forward  Whole read less the owner      26 cycles  24 cycles (20 seeds)  24 cycles (20 seeds)
 ===========  =============================  =========  ====================  =======================
 
-On the RTL of (commit 2649ddb, which adds the timing changes of
-the full top and the completion pass's lookup state to the RTL above), the
+On the RTL of commit 2649ddb, which adds the timing changes of
+the full top and the completion pass's lookup state to the RTL above, the
 three tests were run again in the second simulator only, with ``make test``'s
 runner beside the final CI run. lat_slc_hit measured 17 cycles and
 lat_forward 8 cycles port to port and 24 cycles whole on each of seeds 1 to
@@ -929,7 +938,7 @@ loaded machine, and it passed when run again with a limit of 2,700 s. The rest
 of ``make test``, ``make coverage`` and ``make mutants`` were not run on this
 RTL.
 
-On the RTL of (commit 2649ddb) the three tests were also run in
+On the RTL of commit 2649ddb the three tests were also run in
 Verilator, with the runner of ``make test`` given a list of the seeds, one to
 three runs at a time beside the seed sweep. The seeds and figures are given in the following table.
 Every run passed. Every bw_slc_hit run measured 4.00 with no retry counted
@@ -1733,7 +1742,7 @@ the whole run.
      - 9,993 s
      - About 85 minutes on 2 cores, of which the builds take about 4,000 s
        of CPU time
-   * - RTL of (commit 2649ddb), coverage in the test stage
+   * - RTL of commit 2649ddb, coverage in the test stage
      - 8
      - 3,062 s
      - 13,874 s

@@ -71,7 +71,7 @@ The tools that run each step, and their versions, are listed in
 ## Results
 
 The targets are the specification's. The figures below were measured in
-Verilator on the RTL of (commit 2649ddb) by the named top-level tests,
+Verilator on the RTL of commit 2649ddb by the named top-level tests,
 run on the seeds given with the runner of `make test`. The latency rows give
 the worst figure over those seeds and the throughput row the minimum, median
 and maximum. The second simulator gave the same figures on every seed run
