@@ -280,7 +280,7 @@ each.
        sweep). Seeds 1000 to 1006 ran for every scenario in Verilator, and
        seed 1007 for every scenario but rand_reset and rand_slow_writes.
        Seeds 1000 to 1003 ran for every scenario in the second simulator,
-       and seed 1004 for four scenarios. All 130 runs passed. On a shared
+       and seed 1004 for four scenarios. All 158 runs passed. On a shared
        machine a run took 77 to 1,626 s in Verilator and 128 to 2,308 s in
        the second simulator, so the other seeds did not fit in the time set
        for the sweep.

@@ -789,7 +789,9 @@ Second simulator  rand_coherence, rand_large,     6ceead5  1004    4     4      
 ================  ==============================  =======  ======  ====  ======  ======
 
 Seed 1003 also ran in Verilator on the RTL of commit 2649ddb for the ten
-scenarios other than rand_reset and rand_slow_writes, and passed. Seeds 1008
+scenarios other than rand_reset and rand_slow_writes, and seed 1002 in the
+second simulator for rand_coherence and rand_one_line, and all 12 passed,
+so 158 runs passed in all. Seeds 1008
 to 1019 in Verilator and the other eight scenarios of seed 1004 in the
 second simulator were not run. The sweep of 20 and 5 seeds per scenario has
 therefore not been met. No run failed, so no seed was added to the test
