@@ -63,6 +63,7 @@ module lhn_io_write_chk
   logic [    SeqWidth-1:0] accept_seq_q;
   logic [    SeqWidth-1:0] w_seq_q;
   logic [    SeqWidth-1:0] b_seq_q;
+  logic [    SeqWidth-1:0] writes_open;
   logic [             7:0] w_beat_q;
   logic [AXI_ID_WIDTH-1:0] ref_id_q         [WRITES];
   logic [             7:0] ref_len_q        [WRITES];
@@ -181,6 +182,8 @@ module lhn_io_write_chk
              || (ref_live_q[issue_txn] && (issue_older_open == '0));
   end
 
+  assign writes_open = accept_seq_q - b_seq_q;
+
   assign pointer_ok = (accept_ptr_q[TableWidth-1:0] == accept_seq_q[TableWidth-1:0])
                     && (w_ptr_q[TableWidth-1:0] == w_seq_q[TableWidth-1:0]);
 
@@ -256,8 +259,8 @@ module lhn_io_write_chk
 
   // Writes accepted and not yet answered never outnumber the table
   a_table_bound :
-  assert property (SeqWidth'(accept_seq_q - b_seq_q) <= SeqWidth'(WRITES))
-  else $error("%0d writes open in a table of %0d", SeqWidth'(accept_seq_q - b_seq_q), WRITES);
+  assert property (writes_open <= SeqWidth'(WRITES))
+  else $error("%0d writes open in a table of %0d", writes_open, WRITES);
 
   a_ready_after_init :
   assert property ((hn_io_aw_ready || hn_io_w_ready) |-> init_done)
