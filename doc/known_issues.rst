@@ -90,35 +90,24 @@ each.
        close, each with a proof of its routed netlist (Lisburn-HN Physical
        Design, layout results).
    * - 4
-     - ``.ci/run`` misses its 30-minute aim on 2 cores, and is estimated at
-       about 100 minutes there, under CI's limit of 120 minutes with little
-       room for the suite to grow
-     - A run of ``.ci/run`` on a clean clone of the RTL of commit
-       2649ddb, on 8 cores with other runs beside it, took 3,062 s and
-       13,874 s of CPU time. Of that CPU time the Verilator builds took about
-       4,500 s (the top-level bench with coverage 2,067 s) and the second
-       simulator's runs about 7,200 s. Three cuts followed. The second
-       simulator's compile cache was never used, because its parent folder
-       did not exist, so every test compiled its bench again, about 8 s of
-       CPU time per top-level run. The regression seeds rand_io_mix_s1001
-       and rand_reset_s1001 now run for 4,000 cycles in the second simulator
-       and keep 20,000 in Verilator. The unit benches of the tracker, tracker
-       pipeline, fabric, I/O port and age arbiter are built at ``-Og``, and
-       the first four took 827 s of CPU time in place of 1,354 s. The cuts
-       are estimated from these single jobs at about 2,000 s of CPU time in
-       all, which would leave about 11,800 s, or about 100 minutes on 2
-       cores. No complete run has confirmed that estimate. A run of commit
-       3a5a276 on 2 cores (``taskset -c 6,7``, empty home directory) was
-       started at 15:00 UTC at a load average of 37 on the 8 cores, which
-       fell to about 10, and was stopped after 60 minutes in its test
-       stage. ``make lint`` took 156 s and 150 s of CPU time. The test stage
-       had built all 23 benches in 3,579 s of CPU time (the top-level bench
-       1,897 s at ``-O1``) and finished 37 runs in the second simulator in
-       1,542 s, all passed. The run had used 5,300 s of CPU time in 3,587 s.
-       The 30-minute aim is missed. The top-level runs in the
-       second simulator are the largest part left: a directed test such as
-       dt_atomics runs about 18,700 cycles, most of them idle, at about 6 ms
-       of CPU time a cycle.
+     - ``.ci/run`` misses its 30-minute aim on 2 cores, and took 112
+       minutes there, under CI's limit of 120 minutes with little room for
+       the suite to grow
+     - A run of ``.ci/run`` on a clean clone of commit 1e597f6 pinned to 2
+       cores (``taskset -c 0,1``, empty home directory), with other runs on
+       the remaining six cores, took 6,719 s and 12,946 s of CPU time. Its
+       test stage took 6,291 s and 12,292 s of CPU time, of which the
+       Verilator builds took 3,393 s, and passed 366 tests. Lint took 149 s,
+       coverage 23 s, elab 6 s, formal 230 s and mutants 19 s. The mutant
+       stage failed on the two I/O write rows whose lines were gone, which
+       were redrawn after it (Lisburn-HN Verification Plan, mutant runs).
+       The tree as shipped adds one unit test of about 90 s of CPU time in
+       both simulators. The cuts before that run were a working compile
+       cache of the second simulator (every test had compiled its bench
+       again), 4,000 cycles in the second simulator for the two 20,000-cycle
+       regression seeds, and ``-Og`` builds of five unit benches. The
+       second simulator's top-level runs are the largest part left, about
+       50 s of CPU time each, most of it idle cycles of directed tests.
    * - 5
      - The formal jobs leave the I/O write unit's line counting and the REQ
        switch's wait bound to simulation, and prove the tracker's line

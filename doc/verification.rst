@@ -1759,11 +1759,24 @@ the whole run.
      - 5,300 s until stopped
      - Load average 37 at the start. Lint 150 s, test stage stopped after
        23 builds (3,579 s) and 37 second-simulator runs (1,542 s)
+   * - Same cuts (commit 1e597f6), coverage in the test stage
+     - 2
+     - 6,719 s
+     - 12,946 s
+     - Test stage 6,291 s (builds 3,393 s of CPU time), 366 passed.
+       Coverage met, formal 230 s. Mutants failed on two rows whose lines
+       were gone, since redrawn
+   * - Same cuts (commit 1e597f6), coverage in the test stage
+     - 6
+     - 2,617 s
+     - 11,395 s
+     - Run beside the 2-core run. Test stage 2,352 s, 366 passed. Mutants
+       failed as above
 
 The 2-core runs were pinned with ``taskset -c 0,1`` while other work loaded
-the remaining six cores. From the CPU time of the last 8-core run, a 2-core
-run would take about two hours, because the builds end long before the runs
-and the critical path is the CPU time itself. The gains of the single build
+the remaining six cores, and the 6-core run with ``taskset -c 2-7``. The
+complete 2-core run took 112 minutes, under CI's limit of 120 minutes but
+far over the aim of 30, with little room for the suite to grow. The gains of the single build
 and run options were measured one job at a time and are given in the
 following table, in CPU time. The later rows were measured beside other work
 at a load average of 25 to 40 on 8 cores, where the same build took up to a
