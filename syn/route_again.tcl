@@ -6,7 +6,12 @@
 # The router can end with violations in a crowded spot, 244 of them in the
 # tracker, that a second run from the routed state clears in a few passes.
 # So detailed routing is run again from its own result, at most three times,
-# while its report lists a violation.
+# while its report lists a violation. Each run takes the arguments of the
+# flow's own detailed routing, which that step leaves in all_args.
+
+if {![info exists ::all_args]} {
+  error "route again: no detailed routing arguments from the flow"
+}
 
 set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
 
@@ -24,6 +29,6 @@ set attempt 0
 while {[set violations [violation_count $drc_report]] > 0 && $attempt < 3} {
   incr attempt
   puts "route again: $violations violations, run $attempt"
-  detailed_route -output_drc $drc_report -droute_end_iter 64 -verbose 1
+  detailed_route {*}$::all_args
 }
 puts "route again: [violation_count $drc_report] violations after $attempt more runs"
