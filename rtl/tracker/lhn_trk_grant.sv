@@ -47,7 +47,8 @@ module lhn_trk_grant
   localparam logic [LinkIndexWidth-1:0] LastLinkIndex = LinkIndexWidth'(LINK_DEPTH - 1);
   localparam int unsigned BucketWidth = $clog2(BUCKETS);
   localparam int unsigned BucketCountWidth = 3;
-  localparam int unsigned PendingWidth = $clog2(NUM_CLASSES * RETRY_DEPTH + 1);
+  // Retried requests not yet linked, in the retry FIFOs or the link queues
+  localparam int unsigned PendingWidth = $clog2(NUM_CLASSES * (RETRY_DEPTH + LINK_DEPTH) + 1);
   localparam logic [BucketCountWidth-1:0] BucketFull = '1;
 
   typedef struct packed {

@@ -15,7 +15,7 @@ module lhn_trk_grant_chk
     localparam int unsigned BudgetWidth     = $clog2(2 * RETRY_DEPTH + 1),
     localparam int unsigned BucketWidth     = $clog2(BUCKETS),
     localparam int unsigned BucketCountWidth = 3,
-    localparam int unsigned PendingWidth    = $clog2(NUM_CLASSES * RETRY_DEPTH + 1),
+    localparam int unsigned PendingWidth    = $clog2(NUM_CLASSES * (RETRY_DEPTH + LINK_DEPTH) + 1),
     localparam int unsigned LiveWidth       = $clog2(NUM_CLASSES * (RETRY_DEPTH + LINK_DEPTH) + 1)
 ) (
     input logic                                                 clk,
