@@ -11,7 +11,7 @@ abc pdr
 
 [script]
 # A general entry and a back-invalidation entry
-read_slang -D FORMAL --top lhn_trk_chain_formal -G ACTIVE=2 -G BINV_AT=1 lhn_pkg.sv lhn_trk_pkg.sv lhn_skid.sv lhn_trk_alloc.sv lhn_trk_entry.sv lhn_trk_chain_chk.sv lhn_trk_chain_formal.sv
+read_slang -D FORMAL --top lhn_trk_chain_formal -G ACTIVE=2 -G BINV_AT=1 lhn_pkg.sv lhn_trk_pkg.sv lhn_skid.sv lhn_trk_alloc.sv lhn_trk_entry.sv lhn_trk_chain_chk.sv lhn_trk_chain_inv.sv lhn_trk_chain_formal.sv
 setundef -anyseq
 prep -top lhn_trk_chain_formal
 # The entry lifetime is proved by lhn_trk_life
@@ -24,4 +24,5 @@ rtl/common/lhn_skid.sv
 rtl/tracker/lhn_trk_alloc.sv
 rtl/tracker/lhn_trk_entry.sv
 rtl/tracker/lhn_trk_chain_chk.sv
+dv/formal/lhn_trk_chain_inv.sv
 dv/formal/lhn_trk_chain_formal.sv

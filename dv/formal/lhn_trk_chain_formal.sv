@@ -261,6 +261,27 @@ module lhn_trk_chain_formal
       .link_line (new_req.line_addr)
   );
 
+  lhn_trk_chain_inv #(
+      .ACTIVE   (ACTIVE),
+      .BINV_AT  (BINV_AT),
+      .LINE_BITS(LINE_BITS)
+  ) u_chain_inv (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_view      (slot_view),
+      .older          (u_chain_chk.older_q),
+      .req_out_valid  (u_alloc.u_req_skid.out_valid_q),
+      .req_out        (u_alloc.u_req_skid.out_data_q),
+      .req_spare_valid(u_alloc.u_req_skid.skid_valid_q),
+      .req_spare      (u_alloc.u_req_skid.skid_data_q),
+      .binv_valid     (u_alloc.binv_valid_q),
+      .binv_line      (u_alloc.binv_q.line_addr),
+      .binv_claim     (u_alloc.binv_q.claim),
+      .binv_claim_copy(binv_claim_q),
+      .defer_valid    (u_alloc.defer_valid_q),
+      .backlog_full   (u_alloc.backlog_full_q)
+  );
+
   always_ff @(posedge clk) begin
     first_cycle_q <= 1'b0;
   end
