@@ -65,6 +65,57 @@ module lhn_trk_bucket_formal
       .grant_ready     (grant_ready)
   );
 
+  // Unit state for the invariants
+  localparam int unsigned LinkIndexWidth = (LINK_DEPTH > 1) ? $clog2(LINK_DEPTH) : 1;
+
+  logic [NUM_CLASSES-1:0][    CountWidth-1:0] fifo_count;
+  logic [NUM_CLASSES-1:0][    CountWidth-1:0] fifo_unsent;
+  logic [NUM_CLASSES-1:0]                     link_write_wrap;
+  logic [NUM_CLASSES-1:0][LinkIndexWidth-1:0] link_write_index;
+  logic [NUM_CLASSES-1:0]                     link_read_wrap;
+  logic [NUM_CLASSES-1:0][LinkIndexWidth-1:0] link_read_index;
+
+  assign fifo_count[0]       = u_grant.g_class[0].u_retry_fifo.count_q;
+  assign fifo_count[1]       = u_grant.g_class[1].u_retry_fifo.count_q;
+  assign fifo_unsent[0]      = u_grant.g_class[0].u_retry_fifo.unsent_q;
+  assign fifo_unsent[1]      = u_grant.g_class[1].u_retry_fifo.unsent_q;
+  assign link_write_wrap[0]  = u_grant.g_class[0].link_write_slot_q.wrap;
+  assign link_write_wrap[1]  = u_grant.g_class[1].link_write_slot_q.wrap;
+  assign link_write_index[0] = u_grant.g_class[0].link_write_slot_q.index;
+  assign link_write_index[1] = u_grant.g_class[1].link_write_slot_q.index;
+  assign link_read_wrap[0]   = u_grant.g_class[0].link_read_slot_q.wrap;
+  assign link_read_wrap[1]   = u_grant.g_class[1].link_read_slot_q.wrap;
+  assign link_read_index[0]  = u_grant.g_class[0].link_read_slot_q.index;
+  assign link_read_index[1]  = u_grant.g_class[1].link_read_slot_q.index;
+
+  lhn_trk_bucket_inv #(
+      .RETRY_DEPTH(RETRY_DEPTH),
+      .LINK_DEPTH (LINK_DEPTH),
+      .LINE_BITS  (LINE_BITS)
+  ) u_bucket_inv (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fifo_count      (fifo_count),
+      .fifo_unsent     (fifo_unsent),
+      .link_write_wrap (link_write_wrap),
+      .link_write_index(link_write_index),
+      .link_read_wrap  (link_read_wrap),
+      .link_read_index (link_read_index),
+      .retry_count     (u_grant.u_lhn_trk_grant_chk.retry_count_q),
+      .unsent_count    (u_grant.u_lhn_trk_grant_chk.unsent_count_q),
+      .retry_head      (u_grant.u_lhn_trk_grant_chk.retry_head_q),
+      .retry_tail      (u_grant.u_lhn_trk_grant_chk.retry_tail_q),
+      .retry_live      (u_grant.u_lhn_trk_grant_chk.retry_live_q),
+      .retry_line      (u_grant.u_lhn_trk_grant_chk.retry_line_q),
+      .link_count      (u_grant.u_lhn_trk_grant_chk.link_count_q),
+      .link_head       (u_grant.u_lhn_trk_grant_chk.link_head_q),
+      .link_tail       (u_grant.u_lhn_trk_grant_chk.link_tail_q),
+      .link_live       (u_grant.u_lhn_trk_grant_chk.link_live_q),
+      .link_line       (u_grant.u_lhn_trk_grant_chk.link_line_q),
+      .queued          (queued_q),
+      .unsent          (unsent_q)
+  );
+
   always_ff @(posedge clk) begin
     first_cycle_q <= 1'b0;
   end
