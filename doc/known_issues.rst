@@ -107,38 +107,45 @@ each.
        again), 4,000 cycles in the second simulator for the two 20,000-cycle
        regression seeds, and ``-Og`` builds of five unit benches. The
        second simulator's top-level runs are the largest part left, about
-       50 s of CPU time each, most of it idle cycles of directed tests.
+       50 s of CPU time each, most of it idle cycles of directed tests. The
+       two tracker proofs added to ``make formal`` since, with the
+       invariants of the chain harness, add about 65 s of process time to
+       the formal stage, from one run on a loaded machine.
    * - 5
      - The formal jobs leave the I/O write unit's line counting and the REQ
        switch's wait bound to simulation, and prove the tracker's line
-       chains at 2 entries only
+       chains at 3 entries at most
      - The I/O write job proves the same-AWID issue order and that a B
        response waits for its write, against the write table's completion
        flags, at 4 writes and 4 slots. That a write counts as complete only
-       when every line is answered, and that B responses leave in
-       acceptance order, are checked in simulation only, by the unit's
-       bound checker. The pdr engine did not decide them within 10 minutes
-       at 2 writes and 2 slots (15 minutes at 4 and 4 for the B order), and
-       a bounded check reached 8 cycles in 2 minutes, too few for two
-       writes. The REQ switch job compares requests by stamp only, at 3
-       ports and 2 slices, and its wait bound behind older requests is
-       checked in simulation only, because pdr did not decide it reliably
-       within the formal stage's time. The snoop multicast job runs at 3
-       ports and 2 slices. The buckets' job was not decided by the pdr engine within
-       30 minutes and runs outside CI as a bounded check of 7 cycles from
-       reset. The arrival order of a line's chain and one active entry per
-       line are proved at 2 entries (two requests, or a request and a
-       claim). At 3 entries the pdr engine did not decide them within 6
-       minutes, and they run outside CI as a bounded check of 12 cycles
-       from reset. An unbounded proof at 3 entries was not tried again in
-       this release. The chain harness makes no grants and sends no
-       maintenance requests, so resends, parked entries and maintenance
-       links are checked in simulation only, by the tracker's bound
-       checkers. One free per allocation is proved at 3 entries. The snoop
-       job proves the answer collection at 2 entries and leaves the count
-       of data beats free. The decision job assumes that the SF entries
-       read keep the ownership rules, which it proves for every entry
-       written. The issue job uses the low three set bits, and the walk
+       when every line is answered, and that B responses leave in acceptance
+       order, are checked in simulation only, by the unit's bound checker.
+       The pdr engine did not decide them within 10 minutes at 2 writes and 2
+       slots (15 minutes at 4 and 4 for the B order), and a bounded check
+       reached 8 cycles in 2 minutes, too few for two writes. The REQ switch
+       job compares requests by stamp only, at 3 ports and 2 slices, and its
+       wait bound behind older requests is checked in simulation only,
+       because pdr did not decide it reliably within the formal stage's time.
+       The snoop multicast job runs at 3 ports and 2 slices. The buckets' job
+       is proved by k-induction at 4 buckets (256 as shipped) and lines of 4
+       bits, with retry FIFOs of 3 and link queues of 2, in 39 s of process
+       time. The arrival order of a line's chain and one active entry per
+       line are proved at 3 entries (two requests and a claim) and lines of 1
+       bit, by k-induction in 9 s of process time. Both proofs rest on
+       invariants of their harnesses that hold only under the harnesses'
+       assumptions, so those invariants are not run in simulation. The chain
+       checker has no rule of progress, so a copy that drops a claim's
+       successor from its chain passed the checker's four properties in a
+       bounded check of 12 cycles, and only the invariant ``a_inv_succ``
+       caught it. Runs of the chain job outside ``make formal`` proved the
+       order at up to 6 entries (five requests and a claim). The chain
+       harness makes no grants and sends no maintenance requests, so resends,
+       parked entries and maintenance links are checked in simulation only,
+       by the tracker's bound checkers. One free per allocation is proved at
+       3 entries. The snoop job proves the answer collection at 2 entries and
+       leaves the count of data beats free. The decision job assumes that the
+       SF entries read keep the ownership rules, which it proves for every
+       entry written. The issue job uses the low three set bits, and the walk
        inputs of its harness are left free.
    * - 6
      - Some RAS outcomes are checked by unit benches only

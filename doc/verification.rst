@@ -1070,7 +1070,12 @@ a time, at a load average near 35 on 8 cores. They took 59, 59 and 35
 seconds of wall-clock time. A later run of ``make formal`` on the RTL as
 committed, three jobs at once on that machine, passed all 16 jobs in about
 12 minutes of wall-clock time, the three new jobs taking 22, 25 and 10 s of
-process time. The times vary by about a third from run to run.
+process time. The times vary by about a third from run to run. The
+lhn_trk_chain_mixed and lhn_trk_bucket jobs and the invariants of the chain
+harness were added later. A run of ``make formal`` with them, three jobs at
+once at a load average near 30 on 8 cores, passed all 18 jobs in 9 minutes 40
+seconds of wall-clock time and 473 s of process time. The times of the five
+chain, lifetime and bucket jobs in the table are from that run.
 
 .. list-table::
    :header-rows: 1
@@ -1161,7 +1166,7 @@ process time. The times vary by about a third from run to run.
        class), and a retried request with k requests of its class ahead is
        granted within 2(k + 1) such cycles, the bound stated in the
        interface specification (Retry and credit grants). The retried-line
-       checks are left to the bucket job.
+       checks are left to lhn_trk_bucket.
      - abc pdr, unbounded
      - proved in 67 s
    * - lhn_trk_link
@@ -1173,6 +1178,15 @@ process time. The times vary by about a third from run to run.
        checks are removed from this job.
      - abc pdr, unbounded
      - proved in 43 s
+   * - lhn_trk_bucket
+     - The grant job's FIFO sizes, 4 buckets (256 as shipped), lines of 4
+       bits
+     - While a retried request has not linked, a newcomer to its line reads
+       the line as pending. Every bucket that is not full counts exactly the
+       unlinked retried requests of its lines, and the unit's total of them
+       equals the reference's.
+     - smtbmc bitwuzla, k-induction of depth 2
+     - proved in 39 s
    * - lhn_trk_issue
      - 4 of 64 entries in use, lines over 8 sets in 4 banks
      - A pass is never presented to a set held by a pass presented in the
@@ -1191,12 +1205,19 @@ process time. The times vary by about a third from run to run.
        in arrival order, and no two entries of one line are active (in a
        pass or looked up) at once.
      - abc pdr, unbounded
-     - proved in 9 s
+     - proved in 16 s
    * - lhn_trk_chain_claim
      - As lhn_trk_chain, with general entry 0 and back-invalidation entry 58
      - The same rules with claims, which go behind the entries of their
        line that have looked up and ahead of the rest.
      - abc pdr, unbounded
+     - proved in 17 s
+   * - lhn_trk_chain_mixed
+     - The allocator with 3 of 64 entries in use (general entries 0 and 1
+       and back-invalidation entry 58), lines of 1 bit
+     - The rules of lhn_trk_chain and lhn_trk_chain_claim with two requests
+       and a claim on one line, and the entry lifetime of lhn_trk_life.
+     - smtbmc yices, k-induction of depth 2
      - proved in 9 s
    * - lhn_trk_life
      - The allocator with 3 of 64 entries in use (entries 0 and 1 and
@@ -1205,7 +1226,7 @@ process time. The times vary by about a third from run to run.
        it is busy exactly from its take to its release, so every entry
        allocated is freed once.
      - abc pdr, unbounded
-     - proved in 8 s
+     - proved in 11 s
    * - lhn_pipe_decide
      - The P3 decision as shipped (16 SF ways, 16 requesters), lookup and
        completion passes
@@ -1290,19 +1311,37 @@ The grant job assumes that the linking stage removes at most one
 reservation per cycle and only from a valid head, and the link job proves
 it with the linking stage in place.
 
-The retried-line buckets have a job outside ``make formal``,
-``dv/formal/bounded/lhn_trk_bucket.sby``, with the grant job's sizes, 4
-buckets (256 as shipped) and lines of 4 bits. It checks that while a
-retried request has not linked, a newcomer to its line reads the line as
-pending (``a_line_pending``), and that each bucket that is not full counts
-exactly the unlinked retried requests of its lines (``a_bucket_count``).
-A reservation is assumed to link with the line of the request that was
-retried. The pdr engine did not decide it within 30 minutes on the shared
-machine, so it is no proof and is kept out of CI. The file runs it as a
-bounded check with smtbmc and yices of depth 7 (the first 7 cycles from
-reset), which passed in 5 minutes 2 seconds (104 s of process time) on
-the shared machine. That depth is too short to fill a bucket. Both checks also run in simulation in the tracker's bound
-checker.
+The retried-line buckets have a job of their own, lhn_trk_bucket, at the
+grant job's FIFO sizes with 4 buckets and lines of 4 bits. It checks that
+while a retried request has not linked, a newcomer to its line reads the line
+as pending (``a_line_pending``), and that each bucket that is not full counts
+exactly the unlinked retried requests of its lines (``a_bucket_count``). A
+reservation is assumed to link with the line of the request that was
+retried. The grant order, the reserved entry and the link order are removed
+from this job, because lhn_trk_grant proves them at the same FIFO sizes under
+a subset of its assumptions, and the bucket count does not enter them. Both
+checks also run in simulation in the tracker's bound checker.
+
+The job is proved by k-induction of depth 2 with smtbmc and bitwuzla. Its
+harness holds a second checker, ``lhn_trk_bucket_inv``, whose assertions are
+proved in the same job and never assumed. They state that the reference
+queues of the grant checker keep their pointers within their depths, that
+their live flags mark exactly the slots from the head up to the count, that
+the lines of live slots fit the job's line width, and that the unit's retry
+FIFO counts, unsent RETRY counts and link queue occupancy equal the
+reference counts. With yices and with boolector, the induction step was still
+undecided after 8 minutes of wall-clock time on the loaded machine, where both
+were stopped. The pdr engine had not decided the job in 30 minutes without
+the invariants, nor in 8 minutes of wall-clock time with them.
+
+The first induction step of this job failed on a real fault of the unit at
+the job's sizes. The count of unlinked retried requests was sized for the
+retry FIFOs alone, although a retried request stays counted in the link
+queue until it links, so with 8 requests waiting the 3-bit count wrapped to
+0. A directed run in Verilator reached that state 8 cycles after reset, one
+cycle past the depth of the bounded check that this job replaced. The count
+now covers the link queues as well. At the shipped sizes, both the old and
+the new width are 12 bits, so the shipped design is unchanged.
 
 The tracker's chain and lifetime jobs share one harness,
 ``lhn_trk_chain_formal``, and the checker ``lhn_trk_chain_chk``, which is
@@ -1316,14 +1355,33 @@ events are free. No request is a resend, because the harness makes no
 grants, and no maintenance request arrives. The checker keeps a reference
 order per line: a request goes behind every entry linked on its line, and
 a claim goes behind the entries that have looked up and ahead of the rest.
-The pdr engine did not decide the chain order at 3 entries (two general
-entries and a claim) within 6 minutes of wall-clock time on the shared
-machine, where it was stopped, so the two jobs of 2 entries above are the
-proof, and the 3-entry case has a job outside ``make formal``, ``dv/formal/bounded/lhn_trk_chain_mixed.sby``. It
-checks all four of the checker's properties with smtbmc and yices to depth
-12 (the first 12 cycles from reset), which passed in 2 minutes 17 seconds
-(37 s of process time) on the shared machine. The planted faults below
-failed within 7 cycles of reset at 3 entries.
+The 3-entry job, lhn_trk_chain_mixed, proves all four of the checker's
+properties by k-induction of depth 2 with smtbmc and yices. The harness holds
+a second checker, ``lhn_trk_chain_inv``, whose assertions are proved in the
+three chain jobs and never assumed. The lifetime job removes them. They tie the entries to the reference
+order as follows.
+
+- The reference order is strict and transitive on the linked entries of a
+  line and relates no two entries of different lines.
+- An entry is a head exactly when no linked entry is ahead of it.
+- A successor pointer is set exactly when a linked entry follows, and it
+  names the next entry of the order.
+- Only a head is active, and the looked-up flag agrees with the phase and
+  the completion pass flag.
+- An entry that is not linked holds no head, successor or looked-up flag.
+- The allocator's request, back-invalidation and deferred stages hold only
+  what the harness can send, and a back-invalidation waits only while its
+  entry is free.
+
+These invariants hold under the harness's assumptions only, since resends,
+parked entries and maintenance links are left out, so they are not run in
+simulation. Before they were written, pdr had not decided the 3-entry order
+within 6 minutes of wall-clock time on the shared machine. The same job with
+more general entries (``-G ACTIVE=N -G BINV_AT=N-1`` added to its
+``read_slang`` line) was run once outside ``make formal`` on the loaded
+machine. It proved the order at 4 entries in 12 s, at 5 in 24 s and at 6
+(five requests and a claim) in 131 s of process time, and at 4 entries with
+lines of 2 bits in 12 s.
 
 The issue job checks the issue unit against the pipeline's
 stages as the design describes them, while ``a_pass_clear`` in the
@@ -1386,6 +1444,68 @@ with a released entry that stays busy (``a_free_once``). The first fault
 was also run in the tracker's unit testbench in the second simulator, where
 tracker_chain and tracker_claim failed on ``a_chain_order`` in both its
 immediate and concurrent forms.
+
+The k-induction jobs were run against copies in the same way. A fault that
+breaks an invariant makes the induction step fail before the base case of
+2 steps reaches it, so each job ended UNKNOWN, which ``make formal`` counts
+as a failure. Each copy was then run as a bounded check from reset with the
+invariants removed, to show that the checker's own properties fail. The
+results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 24 22
+
+   * - Job
+     - Fault
+     - Proof
+     - Bounded check from reset
+   * - lhn_trk_chain_mixed
+     - A request links behind its line's head rather than its tail, which
+       shows only with two entries already on the line
+     - UNKNOWN, ``a_inv_succ``
+     - ``a_chain_order`` at step 7
+   * - lhn_trk_chain_mixed
+     - A request links as the head behind a live tail
+     - UNKNOWN, ``a_chain_order``, ``a_inv_head``
+     - ``a_chain_order`` at step 5
+   * - lhn_trk_chain_mixed
+     - A released entry keeps its looked-up flag
+     - UNKNOWN, ``a_inv_idle``
+     - ``a_one_active_per_line`` at step 9
+   * - lhn_trk_chain_mixed
+     - A claim always links ahead of the head
+     - UNKNOWN, ``a_chain_order``, ``a_inv_head``, ``a_inv_succ``
+     - ``a_chain_order`` at step 6
+   * - lhn_trk_chain_mixed
+     - A claim behind an active head drops the head's successor
+     - UNKNOWN, ``a_inv_succ``
+     - none in 12 steps
+   * - lhn_trk_bucket
+     - A bucket never counts up
+     - UNKNOWN, ``a_bucket_count``
+     - ``a_bucket_count``, ``a_line_pending`` at step 3
+   * - lhn_trk_bucket
+     - A parked reservation is counted down with the request stage's line
+     - UNKNOWN, ``a_bucket_count``
+     - ``a_bucket_count`` at step 6
+   * - lhn_trk_bucket
+     - The buckets are cleared when the last request links even while
+       another is retried
+     - UNKNOWN, ``a_bucket_count``
+     - ``a_bucket_count`` at step 6
+   * - lhn_trk_bucket
+     - The count of unlinked requests at its old width
+     - UNKNOWN, ``a_bucket_count``
+     - undecided at step 9 after 20 minutes, where it was stopped, and
+       ``a_bucket_count_sva`` 8 cycles after reset in a directed run in
+       Verilator
+
+The dropped successor leaves the entry behind the claim out of its chain,
+so it is never woken. The chain checker has no rule of progress and passes
+such a copy, and only the invariant ``a_inv_succ`` catches it. In simulation
+the tracker's checkers have no assertion for it, so it would show only as a
+request that never completes.
 
 In the grant, issue and I/O write jobs a failed proof ends as ERROR rather
 than FAIL, because the conversion of the pdr engine's counterexample into a
