@@ -150,10 +150,11 @@ COVERAGE_TEST_LOG ?= $(COVERAGE_DIR)/test.log
 # Test lists to run, every list under dv/ when empty
 COVERAGE_LISTS ?=
 
-# Counts rtl/ only. The bound checkers hold assertions rather than design, and
-# the macro models stand in for the memories, so both are left out.
+# Counts rtl/ only. The bound checkers and their reference queue hold
+# assertions rather than design, and the macro models stand in for the
+# memories, so these are left out.
 COVERAGE_KEEP := ^rtl/
-COVERAGE_SKIP := _chk[.]sv$$|^rtl/common/models/
+COVERAGE_SKIP := _chk[.]sv$$|^rtl/common/lhn_ref_queue[.]sv$$|^rtl/common/models/
 
 # Design files, each of which must carry points or be excluded whole
 COVERAGE_SOURCES := rtl/**/*.sv

@@ -26,18 +26,18 @@ module lhn_fab_in_switch_chk
   localparam int ModelCountWidth = $clog2(ModelDepth + 1);
   localparam int WaitWidth = $clog2(SOURCES + 1);
 
-  logic [NUM_SLICES-1:0][        SOURCES-1:0] slice_request;
-  logic [NUM_SLICES-1:0][        SOURCES-1:0] slice_taken;
-  logic [NUM_SLICES-1:0][          WIDTH-1:0] taken_data;
-  logic [NUM_SLICES-1:0]                      delivered;
-  logic [NUM_SLICES-1:0]                      free_before_q;
-  logic [NUM_SLICES-1:0][ModelCountWidth-1:0] model_count_q;
-  logic [     WIDTH-1:0]                      model_entry_q [NUM_SLICES][ModelDepth];
-  logic [ WaitWidth-1:0]                      wait_q        [NUM_SLICES][   SOURCES];
-  logic [NUM_SLICES-1:0]                      order_ok;
-  logic [NUM_SLICES-1:0]                      room_ok;
-  logic [NUM_SLICES-1:0]                      take_ok;
-  logic [NUM_SLICES-1:0]                      wait_ok;
+  logic [NUM_SLICES-1:0][        SOURCES-1:0]            slice_request;
+  logic [NUM_SLICES-1:0][        SOURCES-1:0]            slice_taken;
+  logic [NUM_SLICES-1:0][          WIDTH-1:0]            taken_data;
+  logic [NUM_SLICES-1:0]                                 delivered;
+  logic [NUM_SLICES-1:0]                                 free_before_q;
+  logic [NUM_SLICES-1:0][ModelCountWidth-1:0]            model_count;
+  logic [NUM_SLICES-1:0][     ModelDepth-1:0][WIDTH-1:0] model_entries;
+  logic [ WaitWidth-1:0]                                 wait_q        [NUM_SLICES][SOURCES];
+  logic [NUM_SLICES-1:0]                                 order_ok;
+  logic [NUM_SLICES-1:0]                                 room_ok;
+  logic [NUM_SLICES-1:0]                                 take_ok;
+  logic [NUM_SLICES-1:0]                                 wait_ok;
 
   // ---------------------------------------------------------------------------
   // Reference queues in acceptance order
@@ -58,28 +58,27 @@ module lhn_fab_in_switch_chk
     end
   end
 
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_model_slice
+    lhn_ref_queue #(
+        .WIDTH(WIDTH),
+        .DEPTH(ModelDepth)
+    ) u_model_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (slice_taken[slice] != '0),
+        .pop      (delivered[slice]),
+        .push_data(taken_data[slice]),
+        .entries  (model_entries[slice]),
+        .count    (model_count[slice])
+    );
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      model_count_q <= '0;
       free_before_q <= '0;
     end else begin
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        model_count_q[slice] <= model_count_q[slice] + ModelCountWidth'(slice_taken[slice] != '0)
-                                - ModelCountWidth'(delivered[slice]);
         free_before_q[slice] <= !dst_valid[slice] || dst_ready[slice];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      if (delivered[slice]) begin
-        for (int slot = 0; slot < ModelDepth - 1; slot++) begin
-          model_entry_q[slice][slot] <= model_entry_q[slice][slot+1];
-        end
-      end
-      if (slice_taken[slice] != '0) begin
-        model_entry_q[slice][32'(model_count_q[slice])-32'(delivered[slice])] <= taken_data[slice];
       end
     end
   end
@@ -107,9 +106,9 @@ module lhn_fab_in_switch_chk
 
   always_comb begin
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      order_ok[slice] = (dst_valid[slice] == (model_count_q[slice] != '0)) &&
-                        (!dst_valid[slice] || (dst_data[slice] === model_entry_q[slice][0]));
-      room_ok[slice]  = (32'(model_count_q[slice]) + 32'(slice_taken[slice] != '0)
+      order_ok[slice] = (dst_valid[slice] == (model_count[slice] != '0)) &&
+                        (!dst_valid[slice] || (dst_data[slice] === model_entries[slice][0]));
+      room_ok[slice]  = (32'(model_count[slice]) + 32'(slice_taken[slice] != '0)
                          - 32'(delivered[slice])) <= ModelDepth;
       take_ok[slice] = ((slice_taken[slice] & (slice_taken[slice] - 1'b1)) == '0);
       wait_ok[slice] = 1'b1;

@@ -36,10 +36,12 @@ module lhn_fab_out_switch_chk
   logic [NUM_SLICES-1:0] accepted;
   logic [OUTPUTS-1:0] delivered;
   logic [OUTPUTS-1:0] free_before_q;
-  logic [RefCountWidth-1:0] ref_count_q[NUM_SLICES][OUTPUTS];
-  logic [WIDTH-1:0] ref_entry_q[NUM_SLICES][OUTPUTS][RefDepth];
-  logic [TagCountWidth-1:0] tag_count_q[OUTPUTS];
-  logic [SliceIndexWidth-1:0] tag_q[OUTPUTS][TagDepth];
+  logic [NUM_SLICES-1:0][OUTPUTS-1:0] ref_push;
+  logic [NUM_SLICES-1:0][OUTPUTS-1:0] ref_pop;
+  logic [NUM_SLICES-1:0][OUTPUTS-1:0][RefCountWidth-1:0] ref_count;
+  logic [NUM_SLICES-1:0][OUTPUTS-1:0][RefDepth-1:0][WIDTH-1:0] ref_entries;
+  logic [OUTPUTS-1:0][TagCountWidth-1:0] tag_count;
+  logic [OUTPUTS-1:0][TagDepth-1:0][SliceIndexWidth-1:0] tag_entries;
   logic [OUTPUTS-1:0][SliceIndexWidth-1:0] taken_slice;
   logic [OUTPUTS-1:0][SliceIndexWidth-1:0] tag_head;
   logic [WaitWidth-1:0] wait_q[OUTPUTS][NUM_SLICES];
@@ -60,7 +62,7 @@ module lhn_fab_out_switch_chk
     end
     for (int output_index = 0; output_index < OUTPUTS; output_index++) begin
       delivered[output_index]   = dst_valid[output_index] && dst_ready[output_index];
-      tag_head[output_index]    = tag_q[output_index][0];
+      tag_head[output_index]    = tag_entries[output_index][0];
       taken_slice[output_index] = '0;
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         offered[output_index][slice] = 1'b0;
@@ -70,59 +72,49 @@ module lhn_fab_out_switch_chk
         if (taken[output_index][slice]) begin
           taken_slice[output_index] |= SliceIndexWidth'(slice);
         end
+        ref_push[slice][output_index] = accepted[slice] &&
+                                        (src_port[slice] == PORT_ID_WIDTH'(output_index));
+        ref_pop[slice][output_index]  = delivered[output_index] &&
+                                        (tag_head[output_index] == SliceIndexWidth'(slice));
       end
+    end
+  end
+
+  for (genvar output_index = 0; output_index < OUTPUTS; output_index++) begin : g_ref_output
+    lhn_ref_queue #(
+        .WIDTH(SliceIndexWidth),
+        .DEPTH(TagDepth)
+    ) u_tag_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (taken[output_index] != '0),
+        .pop      (delivered[output_index]),
+        .push_data(taken_slice[output_index]),
+        .entries  (tag_entries[output_index]),
+        .count    (tag_count[output_index])
+    );
+
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_ref_slice
+      lhn_ref_queue #(
+          .WIDTH(WIDTH),
+          .DEPTH(RefDepth)
+      ) u_ref_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (ref_push[slice][output_index]),
+          .pop      (ref_pop[slice][output_index]),
+          .push_data(src_data[slice]),
+          .entries  (ref_entries[slice][output_index]),
+          .count    (ref_count[slice][output_index])
+      );
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_before_q <= '0;
-      for (int output_index = 0; output_index < OUTPUTS; output_index++) begin
-        tag_count_q[output_index] <= '0;
-        for (int slice = 0; slice < NUM_SLICES; slice++) begin
-          ref_count_q[slice][output_index] <= '0;
-        end
-      end
     end else begin
       free_before_q <= ~dst_valid | dst_ready;
-      for (int output_index = 0; output_index < OUTPUTS; output_index++) begin
-        tag_count_q[output_index] <= tag_count_q[output_index]
-                                     + TagCountWidth'(taken[output_index] != '0)
-                                     - TagCountWidth'(delivered[output_index]);
-        for (int slice = 0; slice < NUM_SLICES; slice++) begin
-          ref_count_q[slice][output_index] <= ref_count_q[slice][output_index]
-              + RefCountWidth'(accepted[slice] && (src_port[slice] == PORT_ID_WIDTH'(output_index)))
-              - RefCountWidth'(delivered[output_index] && (tag_head[output_index] ==
-                                                          SliceIndexWidth'(slice)));
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int output_index = 0; output_index < OUTPUTS; output_index++) begin
-      if (delivered[output_index]) begin
-        for (int slot = 0; slot < TagDepth - 1; slot++) begin
-          tag_q[output_index][slot] <= tag_q[output_index][slot+1];
-        end
-      end
-      if (taken[output_index] != '0) begin
-        tag_q[output_index][32'(tag_count_q[output_index])-32'(delivered[output_index])] <=
-            taken_slice[output_index];
-      end
-      for (int slice = 0; slice < NUM_SLICES; slice++) begin
-        logic pop;
-        pop = delivered[output_index] && (tag_head[output_index] == SliceIndexWidth'(slice));
-        if (pop) begin
-          for (int slot = 0; slot < RefDepth - 1; slot++) begin
-            ref_entry_q[slice][output_index][slot] <= ref_entry_q[slice][output_index][slot+1];
-          end
-        end
-        if (accepted[slice] && (src_port[slice] == PORT_ID_WIDTH'(output_index))) begin
-          ref_entry_q[slice][output_index][32'(ref_count_q[slice][output_index])-32'(pop)] <=
-              src_data[slice];
-        end
-      end
     end
   end
 
@@ -150,10 +142,10 @@ module lhn_fab_out_switch_chk
 
   always_comb begin
     for (int output_index = 0; output_index < OUTPUTS; output_index++) begin
-      order_ok[output_index] = (dst_valid[output_index] == (tag_count_q[output_index] != '0)) &&
+      order_ok[output_index] = (dst_valid[output_index] == (tag_count[output_index] != '0)) &&
           (!dst_valid[output_index] ||
-           ((ref_count_q[tag_head[output_index]][output_index] != '0) &&
-            (dst_data[output_index] === ref_entry_q[tag_head[output_index]][output_index][0])));
+           ((ref_count[tag_head[output_index]][output_index] != '0) &&
+            (dst_data[output_index] === ref_entries[tag_head[output_index]][output_index][0])));
       wait_ok[output_index] = 1'b1;
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         wait_ok[output_index] &= 32'(wait_q[output_index][slice]) < NUM_SLICES;
@@ -162,10 +154,9 @@ module lhn_fab_out_switch_chk
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
       room_ok[slice] = 1'b1;
       for (int output_index = 0; output_index < OUTPUTS; output_index++) begin
-        room_ok[slice] &= (32'(ref_count_q[slice][output_index])
-                           + 32'(accepted[slice] && (src_port[slice] == PORT_ID_WIDTH'(output_index)))
-                           - 32'(delivered[output_index] && (tag_head[output_index] ==
-                                                            SliceIndexWidth'(slice)))) <= RefDepth;
+        room_ok[slice] &= (32'(ref_count[slice][output_index])
+                           + 32'(ref_push[slice][output_index])
+                           - 32'(ref_pop[slice][output_index])) <= RefDepth;
       end
     end
   end

@@ -42,23 +42,23 @@ module lhn_fab_req_switch_chk
     return ((a ^ b) & KeyMask) == '0;
   endfunction
 
-  logic         [    SLICES-1:0][PORTS-1:0] accepted;
-  logic         [    SLICES-1:0][PORTS-1:0] late_older;
-  logic         [    SLICES-1:0][PORTS-1:0] source_ok;
-  logic         [CountWidth-1:0]            head_count_q[SLICES] [     PORTS];
-  lhn_req_msg_t                             head_entry_q[SLICES] [     PORTS] [StageDepth];
-  logic         [    SLICES-1:0]            slice_pop;
-  lhn_req_msg_t [    SLICES-1:0]            popped;
-  logic         [    SLICES-1:0]            delivered;
-  logic         [CountWidth-1:0]            out_count_q [SLICES];
-  lhn_req_msg_t                             out_entry_q [SLICES] [StageDepth];
-  logic         [ WaitWidth-1:0]            wait_q      [SLICES] [     PORTS];
-  logic         [    SLICES-1:0]            head_ok;
-  logic         [    SLICES-1:0]            pop_ok;
-  logic         [    SLICES-1:0]            out_ok;
-  logic         [    SLICES-1:0]            routed_ok;
-  logic         [    SLICES-1:0]            oldest_ok;
-  logic         [    SLICES-1:0]            wait_ok;
+  logic         [   SLICES-1:0][     PORTS-1:0]                 accepted;
+  logic         [   SLICES-1:0][     PORTS-1:0]                 late_older;
+  logic         [   SLICES-1:0][     PORTS-1:0]                 source_ok;
+  logic         [   SLICES-1:0][     PORTS-1:0][CountWidth-1:0] head_count;
+  lhn_req_msg_t [   SLICES-1:0][     PORTS-1:0][StageDepth-1:0] head_entries;
+  logic         [   SLICES-1:0]                                 slice_pop;
+  lhn_req_msg_t [   SLICES-1:0]                                 popped;
+  logic         [   SLICES-1:0]                                 delivered;
+  logic         [   SLICES-1:0][CountWidth-1:0]                 out_count;
+  lhn_req_msg_t [   SLICES-1:0][StageDepth-1:0]                 out_entries;
+  logic         [WaitWidth-1:0]                                 wait_q       [SLICES][PORTS];
+  logic         [   SLICES-1:0]                                 head_ok;
+  logic         [   SLICES-1:0]                                 pop_ok;
+  logic         [   SLICES-1:0]                                 out_ok;
+  logic         [   SLICES-1:0]                                 routed_ok;
+  logic         [   SLICES-1:0]                                 oldest_ok;
+  logic         [   SLICES-1:0]                                 wait_ok;
 
   // ---------------------------------------------------------------------------
   // Reference head queues per port and slice
@@ -80,32 +80,20 @@ module lhn_fab_req_switch_chk
     end
   end
 
-  // Entries are reset so that fields held constant in a proof stay constant
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int slice = 0; slice < SLICES; slice++) begin
-        for (int port = 0; port < PORTS; port++) begin
-          head_count_q[slice][port] <= '0;
-          for (int slot = 0; slot < StageDepth; slot++) begin
-            head_entry_q[slice][port][slot] <= '0;
-          end
-        end
-      end
-    end else begin
-      for (int slice = 0; slice < SLICES; slice++) begin
-        for (int port = 0; port < PORTS; port++) begin
-          head_count_q[slice][port] <= head_count_q[slice][port]
-                                     + CountWidth'(accepted[slice][port])
-                                     - CountWidth'(head_pop[slice][port]);
-          if (head_pop[slice][port]) begin
-            head_entry_q[slice][port][0] <= head_entry_q[slice][port][1];
-          end
-          if (accepted[slice][port]) begin
-            head_entry_q[slice][port][32'(head_count_q[slice][port])
-                                      -32'(head_pop[slice][port])] <= port_fab_req[port][slice];
-          end
-        end
-      end
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_head_slice
+    for (genvar port = 0; port < PORTS; port++) begin : g_head_port
+      lhn_ref_queue #(
+          .WIDTH($bits(lhn_req_msg_t)),
+          .DEPTH(StageDepth)
+      ) u_head_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (accepted[slice][port]),
+          .pop      (head_pop[slice][port]),
+          .push_data(port_fab_req[port][slice]),
+          .entries  (head_entries[slice][port]),
+          .count    (head_count[slice][port])
+      );
     end
   end
 
@@ -113,26 +101,19 @@ module lhn_fab_req_switch_chk
   // Reference output queues per slice
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int slice = 0; slice < SLICES; slice++) begin
-        out_count_q[slice] <= '0;
-        for (int slot = 0; slot < StageDepth; slot++) begin
-          out_entry_q[slice][slot] <= '0;
-        end
-      end
-    end else begin
-      for (int slice = 0; slice < SLICES; slice++) begin
-        out_count_q[slice] <= out_count_q[slice] + CountWidth'(slice_pop[slice])
-                            - CountWidth'(delivered[slice]);
-        if (delivered[slice]) begin
-          out_entry_q[slice][0] <= out_entry_q[slice][1];
-        end
-        if (slice_pop[slice]) begin
-          out_entry_q[slice][32'(out_count_q[slice])-32'(delivered[slice])] <= popped[slice];
-        end
-      end
-    end
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_out_slice
+    lhn_ref_queue #(
+        .WIDTH($bits(lhn_req_msg_t)),
+        .DEPTH(StageDepth)
+    ) u_out_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (slice_pop[slice]),
+        .pop      (delivered[slice]),
+        .push_data(popped[slice]),
+        .entries  (out_entries[slice]),
+        .count    (out_count[slice])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -188,18 +169,18 @@ module lhn_fab_req_switch_chk
       wait_ok[slice] = 1'b1;
       pop_ok[slice] = ((head_pop[slice] & (head_pop[slice] - 1'b1)) == '0)
                     && ((head_pop[slice] & ~head_valid[slice]) == '0);
-      out_ok[slice] = (fab_slc_req_valid[slice] == (out_count_q[slice] != '0))
+      out_ok[slice] = (fab_slc_req_valid[slice] == (out_count[slice] != '0))
                     && (!fab_slc_req_valid[slice] || same_request(fab_slc_req[slice],
-                                                                  out_entry_q[slice][0])) &&
-          (32'(out_count_q[slice]) + 32'(slice_pop[slice]) - 32'(delivered[slice]) <= StageDepth);
+                                                                  out_entries[slice][0])) &&
+          (32'(out_count[slice]) + 32'(slice_pop[slice]) - 32'(delivered[slice]) <= StageDepth);
       routed_ok[slice] = !fab_slc_req_valid[slice] ||
           (slice_of(fab_slc_req[slice].req.addr) == SLICE_ID_WIDTH'(slice));
       for (int port = 0; port < PORTS; port++) begin
-        head_ok[slice] &= (head_valid[slice][port] == (head_count_q[slice][port] != '0))
+        head_ok[slice] &= (head_valid[slice][port] == (head_count[slice][port] != '0))
                         && (!head_valid[slice][port]
                             || same_request(
-            head[slice][port], head_entry_q[slice][port][0]
-        )) && (32'(head_count_q[slice][port]) + 32'(accepted[slice][port]) -
+            head[slice][port], head_entries[slice][port][0]
+        )) && (32'(head_count[slice][port]) + 32'(accepted[slice][port]) -
                32'(head_pop[slice][port]) <= StageDepth);
         wait_ok[slice] &= 32'(wait_q[slice][port]) <= WaitBound;
         for (int other = 0; other < PORTS; other++) begin

@@ -34,22 +34,22 @@ module lhn_fab_snp_switch_chk
   localparam int WaitBound = SLICES - 1;
   localparam int WaitWidth = $clog2(WaitBound + 2);
 
-  logic         [         SLICES-1:0]            slice_push;
-  logic         [SliceCountWidth-1:0]            slice_count_q[SLICES];
-  lhn_snp_msg_t                                  slice_entry_q[SLICES] [QUEUE_DEPTH];
-  logic         [          PORTS-1:0]            port_push;
-  logic         [          PORTS-1:0]            port_pop;
-  lhn_snp_t     [          PORTS-1:0]            port_copy;
-  logic         [ PortCountWidth-1:0]            port_count_q [ PORTS];
-  lhn_snp_t                                      port_entry_q [ PORTS] [  PortDepth];
-  logic         [      WaitWidth-1:0]            wait_q       [SLICES] [      PORTS];
-  logic         [         SLICES-1:0][PORTS-1:0] copied_q;
-  logic         [         SLICES-1:0]            queue_ok;
-  logic         [         SLICES-1:0]            copy_ok;
-  logic         [         SLICES-1:0]            retire_ok;
-  logic         [          PORTS-1:0]            port_ok;
-  logic         [          PORTS-1:0]            single_ok;
-  logic         [          PORTS-1:0]            wait_ok;
+  logic         [   SLICES-1:0]                      slice_push;
+  logic         [   SLICES-1:0][SliceCountWidth-1:0] slice_count;
+  lhn_snp_msg_t [   SLICES-1:0][    QUEUE_DEPTH-1:0] slice_entries;
+  logic         [    PORTS-1:0]                      port_push;
+  logic         [    PORTS-1:0]                      port_pop;
+  lhn_snp_t     [    PORTS-1:0]                      port_copy;
+  logic         [    PORTS-1:0][ PortCountWidth-1:0] port_count;
+  lhn_snp_t     [    PORTS-1:0][      PortDepth-1:0] port_entries;
+  logic         [WaitWidth-1:0]                      wait_q        [SLICES][PORTS];
+  logic         [   SLICES-1:0][          PORTS-1:0] copied_q;
+  logic         [   SLICES-1:0]                      queue_ok;
+  logic         [   SLICES-1:0]                      copy_ok;
+  logic         [   SLICES-1:0]                      retire_ok;
+  logic         [    PORTS-1:0]                      port_ok;
+  logic         [    PORTS-1:0]                      single_ok;
+  logic         [    PORTS-1:0]                      wait_ok;
 
   // ---------------------------------------------------------------------------
   // Reference slice queues
@@ -57,29 +57,19 @@ module lhn_fab_snp_switch_chk
 
   assign slice_push = slc_fab_snp_valid & fab_slc_snp_ready;
 
-  // Entries are reset so that fields held constant in a proof stay constant
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int slice = 0; slice < SLICES; slice++) begin
-        slice_count_q[slice] <= '0;
-        for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
-          slice_entry_q[slice][slot] <= '0;
-        end
-      end
-    end else begin
-      for (int slice = 0; slice < SLICES; slice++) begin
-        slice_count_q[slice] <= slice_count_q[slice] + SliceCountWidth'(slice_push[slice])
-                              - SliceCountWidth'(head_pop[slice]);
-        if (head_pop[slice]) begin
-          for (int slot = 0; slot < QUEUE_DEPTH - 1; slot++) begin
-            slice_entry_q[slice][slot] <= slice_entry_q[slice][slot+1];
-          end
-        end
-        if (slice_push[slice]) begin
-          slice_entry_q[slice][32'(slice_count_q[slice])-32'(head_pop[slice])] <= slc_fab_snp[slice];
-        end
-      end
-    end
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_queue_slice
+    lhn_ref_queue #(
+        .WIDTH($bits(lhn_snp_msg_t)),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_slice_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (slice_push[slice]),
+        .pop      (head_pop[slice]),
+        .push_data(slc_fab_snp[slice]),
+        .entries  (slice_entries[slice]),
+        .count    (slice_count[slice])
+    );
   end
 
   // Copies each head has sent so far, recorded apart from the switch's own
@@ -113,28 +103,19 @@ module lhn_fab_snp_switch_chk
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int port = 0; port < PORTS; port++) begin
-        port_count_q[port] <= '0;
-        for (int slot = 0; slot < PortDepth; slot++) begin
-          port_entry_q[port][slot] <= '0;
-        end
-      end
-    end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        port_count_q[port] <= port_count_q[port] + PortCountWidth'(port_push[port])
-                            - PortCountWidth'(port_pop[port]);
-        if (port_pop[port]) begin
-          for (int slot = 0; slot < PortDepth - 1; slot++) begin
-            port_entry_q[port][slot] <= port_entry_q[port][slot+1];
-          end
-        end
-        if (port_push[port]) begin
-          port_entry_q[port][32'(port_count_q[port])-32'(port_pop[port])] <= port_copy[port];
-        end
-      end
-    end
+  for (genvar port = 0; port < PORTS; port++) begin : g_queue_port
+    lhn_ref_queue #(
+        .WIDTH($bits(lhn_snp_t)),
+        .DEPTH(PortDepth)
+    ) u_port_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (port_push[port]),
+        .pop      (port_pop[port]),
+        .push_data(port_copy[port]),
+        .entries  (port_entries[port]),
+        .count    (port_count[port])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -168,9 +149,9 @@ module lhn_fab_snp_switch_chk
 
   always_comb begin
     for (int slice = 0; slice < SLICES; slice++) begin
-      queue_ok[slice] = (head_valid[slice] == (slice_count_q[slice] != '0))
-                      && (!head_valid[slice] || (head[slice] == slice_entry_q[slice][0]))
-                      && ((32'(slice_count_q[slice]) + 32'(slice_push[slice])
+      queue_ok[slice] = (head_valid[slice] == (slice_count[slice] != '0))
+                      && (!head_valid[slice] || (head[slice] == slice_entries[slice][0]))
+                      && ((32'(slice_count[slice]) + 32'(slice_push[slice])
                            - 32'(head_pop[slice])) <= QUEUE_DEPTH);
       copy_ok[slice] = ((copy_sent[slice] & copied_q[slice]) == '0)
                      && ((copy_sent[slice] & ~head[slice].targets[PORTS-1:0]) == '0)
@@ -180,9 +161,9 @@ module lhn_fab_snp_switch_chk
                        || ((copied_q[slice] | copy_sent[slice]) == head[slice].targets[PORTS-1:0]);
     end
     for (int port = 0; port < PORTS; port++) begin
-      port_ok[port] = (fab_port_snp_valid[port] == (port_count_q[port] != '0))
-                    && (!fab_port_snp_valid[port] || (fab_port_snp[port] == port_entry_q[port][0]))
-                    && ((32'(port_count_q[port]) + 32'(port_push[port])
+      port_ok[port] = (fab_port_snp_valid[port] == (port_count[port] != '0))
+                    && (!fab_port_snp_valid[port] || (fab_port_snp[port] == port_entries[port][0]))
+                    && ((32'(port_count[port]) + 32'(port_push[port])
                          - 32'(port_pop[port])) <= PortDepth);
       wait_ok[port] = 1'b1;
       for (int slice = 0; slice < SLICES; slice++) begin
