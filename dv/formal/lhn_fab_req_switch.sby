@@ -5,9 +5,12 @@
 
 [options]
 mode prove
+depth 8
 
+# The wait bound needs induction with the invariants of the checker and the
+# harness. The pdr engine did not decide it reliably.
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 # The key mask covers the harness's STAMP_BITS, the only field it leaves free

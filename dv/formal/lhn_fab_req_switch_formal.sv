@@ -87,4 +87,103 @@ module lhn_fab_req_switch_formal
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Auxiliary invariants
+  // ---------------------------------------------------------------------------
+
+  // Induction starts from any state in which every assertion held for the
+  // steps before, so the registers of each skid buffer are tied here to the
+  // checker's reference queues. A request differs from the harness's own
+  // only in its stamp bits, and a request in an output register also in its
+  // port.
+  lhn_req_msg_t stamp_mask;
+  lhn_req_msg_t out_mask;
+
+  always_comb begin
+    stamp_mask        = '0;
+    stamp_mask.stamp  = STAMP_WIDTH'((1 << STAMP_BITS) - 1);
+    out_mask          = stamp_mask;
+    out_mask.src_port = '1;
+  end
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice_invariant
+    logic               out_valid;
+    logic               out_skid_valid;
+    lhn_req_msg_t       out_data;
+    lhn_req_msg_t       out_skid_data;
+    logic         [1:0] out_count;
+    lhn_req_msg_t [1:0] out_entries;
+    logic               out_shape_ok;
+
+    assign out_valid      = u_switch.g_slice[slice].u_out.out_valid_q;
+    assign out_skid_valid = u_switch.g_slice[slice].u_out.skid_valid_q;
+    assign out_data       = u_switch.g_slice[slice].u_out.out_data_q;
+    assign out_skid_data  = u_switch.g_slice[slice].u_out.skid_data_q;
+    assign out_count      = u_switch.u_lhn_fab_req_switch_chk.out_count[slice];
+    assign out_entries    = u_switch.u_lhn_fab_req_switch_chk.out_entries[slice];
+
+    always_comb begin
+      out_shape_ok = 1'b1;
+      for (int slot = 0; slot < 2; slot++) begin
+        if (slot < 32'(out_count)) begin
+          out_shape_ok &= ((out_entries[slot] ^ port_fab_req[0][slice]) & ~out_mask) == '0;
+        end
+      end
+    end
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        a_out_flags : assert (!out_skid_valid || out_valid);
+
+        a_out_count : assert (32'(out_count) == 32'(out_valid) + 32'(out_skid_valid));
+
+        a_out_data : assert (!out_valid || (out_data == out_entries[0]));
+
+        a_out_skid_data : assert (!out_skid_valid || (out_skid_data == out_entries[1]));
+
+        a_out_shape : assert (out_shape_ok);
+      end
+    end
+
+    for (genvar port = 0; port < PORTS; port++) begin : g_port_invariant
+      logic               head_valid;
+      logic               head_skid_valid;
+      lhn_req_msg_t       head_data;
+      lhn_req_msg_t       head_skid_data;
+      logic         [1:0] head_count;
+      lhn_req_msg_t [1:0] head_entries;
+      logic               head_shape_ok;
+
+      assign head_valid      = u_switch.g_slice[slice].g_port[port].u_head.out_valid_q;
+      assign head_skid_valid = u_switch.g_slice[slice].g_port[port].u_head.skid_valid_q;
+      assign head_data       = u_switch.g_slice[slice].g_port[port].u_head.out_data_q;
+      assign head_skid_data  = u_switch.g_slice[slice].g_port[port].u_head.skid_data_q;
+      assign head_count      = u_switch.u_lhn_fab_req_switch_chk.head_count[slice][port];
+      assign head_entries    = u_switch.u_lhn_fab_req_switch_chk.head_entries[slice][port];
+
+      always_comb begin
+        head_shape_ok = 1'b1;
+        for (int slot = 0; slot < 2; slot++) begin
+          if (slot < 32'(head_count)) begin
+            head_shape_ok &= ((head_entries[slot] ^ port_fab_req[port][slice]) & ~stamp_mask) == '0;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst_n) begin
+          a_head_flags : assert (!head_skid_valid || head_valid);
+
+          a_head_count : assert (32'(head_count) == 32'(head_valid) + 32'(head_skid_valid));
+
+          a_head_data : assert (!head_valid || (head_data == head_entries[0]));
+
+          a_head_skid_data : assert (!head_skid_valid || (head_skid_data == head_entries[1]));
+
+          a_head_shape : assert (head_shape_ok);
+        end
+      end
+    end
+  end
+
 endmodule

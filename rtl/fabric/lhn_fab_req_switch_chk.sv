@@ -29,6 +29,7 @@ module lhn_fab_req_switch_chk
   localparam int CountWidth = $clog2(StageDepth + 1);
   localparam int WaitBound = 2 * (PORTS - 1);
   localparam int WaitWidth = $clog2(WaitBound + 2);
+  localparam int AheadWidth = $clog2(WaitBound + 1);
 
   // A proof drives some fields and holds the rest constant. It compares only
   // the fields it drives, so that the registers of the rest drop out.
@@ -42,6 +43,13 @@ module lhn_fab_req_switch_chk
     return ((a ^ b) & KeyMask) == '0;
   endfunction
 
+  // Arbitration rank: stamp, then port
+  function automatic logic ranks_ahead(input logic [STAMP_WIDTH-1:0] stamp, input int port,
+                                       input logic [STAMP_WIDTH-1:0] other_stamp,
+                                       input int other_port);
+    return stamp_older(stamp, other_stamp) || ((stamp == other_stamp) && (port < other_port));
+  endfunction
+
   logic         [   SLICES-1:0][     PORTS-1:0]                 accepted;
   logic         [   SLICES-1:0][     PORTS-1:0]                 late_older;
   logic         [   SLICES-1:0][     PORTS-1:0]                 source_ok;
@@ -53,12 +61,14 @@ module lhn_fab_req_switch_chk
   logic         [   SLICES-1:0][CountWidth-1:0]                 out_count;
   lhn_req_msg_t [   SLICES-1:0][StageDepth-1:0]                 out_entries;
   logic         [WaitWidth-1:0]                                 wait_q       [SLICES][PORTS];
+  logic         [   SLICES-1:0][     PORTS-1:0][AheadWidth-1:0] ahead_count;
   logic         [   SLICES-1:0]                                 head_ok;
   logic         [   SLICES-1:0]                                 pop_ok;
   logic         [   SLICES-1:0]                                 out_ok;
   logic         [   SLICES-1:0]                                 routed_ok;
   logic         [   SLICES-1:0]                                 oldest_ok;
   logic         [   SLICES-1:0]                                 wait_ok;
+  logic         [   SLICES-1:0]                                 ahead_ok;
 
   // ---------------------------------------------------------------------------
   // Reference head queues per port and slice
@@ -127,11 +137,28 @@ module lhn_fab_req_switch_chk
       for (int port = 0; port < PORTS; port++) begin
         late_older[slice][port] = 1'b0;
         for (int other = 0; other < PORTS; other++) begin
-          if ((other != port) && accepted[slice][other] && (stamp_older(
-                  port_fab_req[other][slice].stamp, head[slice][port].stamp
-              ) || ((port_fab_req[other][slice].stamp == head[slice][port].stamp) &&
-                    (other < port)))) begin
+          if ((other != port) && accepted[slice][other] && ranks_ahead(
+                  port_fab_req[other][slice].stamp, other, head[slice][port].stamp, port
+              )) begin
             late_older[slice][port] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Messages queued at other ports that rank ahead of each head
+  always_comb begin
+    for (int slice = 0; slice < SLICES; slice++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        ahead_count[slice][port] = '0;
+        for (int other = 0; other < PORTS; other++) begin
+          for (int slot = 0; slot < StageDepth; slot++) begin
+            if ((other != port) && (slot < 32'(head_count[slice][other])) && ranks_ahead(
+                    head_entries[slice][other][slot].stamp, other, head[slice][port].stamp, port
+                )) begin
+              ahead_count[slice][port] = ahead_count[slice][port] + 1'b1;
+            end
           end
         end
       end
@@ -167,6 +194,7 @@ module lhn_fab_req_switch_chk
       head_ok[slice] = 1'b1;
       oldest_ok[slice] = 1'b1;
       wait_ok[slice] = 1'b1;
+      ahead_ok[slice] = 1'b1;
       pop_ok[slice] = ((head_pop[slice] & (head_pop[slice] - 1'b1)) == '0)
                     && ((head_pop[slice] & ~head_valid[slice]) == '0);
       out_ok[slice] = (fab_slc_req_valid[slice] == (out_count[slice] != '0))
@@ -183,6 +211,9 @@ module lhn_fab_req_switch_chk
         )) && (32'(head_count[slice][port]) + 32'(accepted[slice][port]) -
                32'(head_pop[slice][port]) <= StageDepth);
         wait_ok[slice] &= 32'(wait_q[slice][port]) <= WaitBound;
+        ahead_ok[slice] &= head_valid[slice][port] ?
+            (32'(wait_q[slice][port]) + 32'(ahead_count[slice][port]) <= WaitBound) :
+            (wait_q[slice][port] == '0);
         for (int other = 0; other < PORTS; other++) begin
           if ((other != port) && head_pop[slice][port] && head_valid[slice][other]) begin
             oldest_ok[slice] &= !stamp_older(head[slice][other].stamp, head[slice][port].stamp) &&
@@ -201,7 +232,14 @@ module lhn_fab_req_switch_chk
   // not yet taken, at most one head is taken per cycle, and the slice's
   // output register carries the heads taken, in the order taken. So every
   // message accepted leaves once, and each port's messages to a slice leave
-  // in the order accepted.
+  // in the order accepted. A head that no later message ranks ahead of is
+  // taken within 2 (PORTS - 1) cycles in which its slice's output register
+  // has room.
+  //
+  // A head's count plus the messages queued at other ports that rank ahead
+  // of it never passes the bound. Every cycle counted takes one of those
+  // messages, and a later one that ranks ahead restarts the count. This is
+  // the invariant that lets induction prove the bound.
   always @(posedge clk) begin
     if (rst_n) begin
       a_head_order :
@@ -223,6 +261,15 @@ module lhn_fab_req_switch_chk
       a_oldest_now :
       assert (&oldest_ok)
       else $error("request switch took a head ahead of an older one, slices %b", oldest_ok);
+
+      a_wait_bound :
+      assert (&wait_ok)
+      else $error("request head waited more than %0d free cycles, slices %b", WaitBound, wait_ok);
+
+      a_wait_ahead :
+      assert (&ahead_ok)
+      else
+        $error("request head wait and the messages ahead pass %0d, slices %b", WaitBound, ahead_ok);
     end
   end
 
@@ -260,12 +307,13 @@ module lhn_fab_req_switch_chk
   assert property (&out_ok)
   else $error("request switch output disagrees with the heads taken, slices %b", out_ok);
 
-  // A head that no later message ranks ahead of is taken within
-  // 2 (PORTS - 1) cycles in which its slice's output register has room. The
-  // proof engine did not decide this bound, so it is checked here only.
   a_wait_bound_sva :
   assert property (&wait_ok)
   else $error("request head waited more than %0d free cycles, slices %b", WaitBound, wait_ok);
+
+  a_wait_ahead_sva :
+  assert property (&ahead_ok)
+  else $error("request head wait and the messages ahead pass %0d, slices %b", WaitBound, ahead_ok);
 
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
     a_pop_onehot :
