@@ -109,9 +109,8 @@ each.
        second simulator's top-level runs are the largest part left, about
        50 s of CPU time each, most of it idle cycles of directed tests.
    * - 5
-     - The formal jobs leave the I/O write unit's line counting and the REQ
-       switch's wait bound to simulation, and prove the tracker's line
-       chains at 2 entries only
+     - The formal jobs leave the I/O write unit's line counting to
+       simulation, and prove the tracker's line chains at 2 entries only
      - The I/O write job proves the same-AWID issue order and that a B
        response waits for its write, against the write table's completion
        flags, at 4 writes and 4 slots. That a write counts as complete only
@@ -121,10 +120,11 @@ each.
        at 2 writes and 2 slots (15 minutes at 4 and 4 for the B order), and
        a bounded check reached 8 cycles in 2 minutes, too few for two
        writes. The REQ switch job compares requests by stamp only, at 3
-       ports and 2 slices, and its wait bound behind older requests is
-       checked in simulation only, because pdr did not decide it reliably
-       within the formal stage's time. The snoop multicast job runs at 3
-       ports and 2 slices. The buckets' job was not decided by the pdr engine within
+       ports and 2 slices. Its wait bound behind older requests is proved
+       there by k-induction, at that size only, in 29 s of process time and
+       88 s of wall-clock time in a run of ``make formal`` on a loaded
+       machine (Lisburn-HN Verification Plan, formal proofs). The snoop
+       multicast job runs at 3 ports and 2 slices. The buckets' job was not decided by the pdr engine within
        30 minutes and runs outside CI as a bounded check of 7 cycles from
        reset. The arrival order of a line's chain and one active entry per
        line are proved at 2 entries (two requests, or a request and a

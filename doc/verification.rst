@@ -1070,7 +1070,12 @@ a time, at a load average near 35 on 8 cores. They took 59, 59 and 35
 seconds of wall-clock time. A later run of ``make formal`` on the RTL as
 committed, three jobs at once on that machine, passed all 16 jobs in about
 12 minutes of wall-clock time, the three new jobs taking 22, 25 and 10 s of
-process time. The times vary by about a third from run to run.
+process time. The times vary by about a third from run to run. The shared
+reference queue of the fabric checkers and the move of the REQ switch job to
+induction came later. A run of ``make formal`` on the RTL of commit 5c018b9,
+two jobs at once at a load average near 37 on 8 cores, passed all 16 jobs
+in 14 minutes 9 seconds of wall-clock time and 7 minutes 45 seconds of CPU
+time. The four fabric rows of the table give that run's times.
 
 .. list-table::
    :header-rows: 1
@@ -1126,7 +1131,7 @@ process time. The times vary by about a third from run to run.
        which the port's output register was free in the cycle before.
        Slices hold a message until it is taken and name existing ports.
      - abc pdr, unbounded
-     - proved in 92 s
+     - proved in 90 s
    * - lhn_fab_req_switch
      - 3 ports (17 as shipped), 2 slices (4 as shipped), stamps within a
        window of 16
@@ -1135,10 +1140,12 @@ process time. The times vary by about a third from run to run.
        the slice's output register carries the heads taken in the order
        taken. So every request accepted leaves once, to the slice it hashes
        to, and a port's requests to one slice leave in acceptance order. The
-       head taken is never younger than another registered head. Ports
+       head taken is never younger than another registered head. A head
+       that no later request ranks ahead of is taken within 4 cycles
+       (2 (ports - 1)) in which its slice's output register has room. Ports
        hold a head, unchanged, until it is taken.
-     - abc pdr, unbounded
-     - proved in 17 s
+     - smtbmc with Yices, k-induction of depth 8
+     - proved in 29 s
    * - lhn_fab_snp_switch
      - 3 ports (16 as shipped), 2 slices (4 as shipped), slice queues of 2
      - Each slice's head is its oldest snoop not yet retired. A head sends
@@ -1148,7 +1155,7 @@ process time. The times vary by about a third from run to run.
        cycle (slices - 1) in which its port's output register has room.
        Target vectors are free, the empty one included.
      - abc pdr, unbounded
-     - proved in 27 s
+     - proved in 26 s
    * - lhn_trk_grant
      - 64 entries with free phases, retry FIFOs of 3, link FIFOs of 2
      - Each CRD_GRANT goes to the oldest retried request of its class whose
@@ -1245,7 +1252,9 @@ Each proof starts from reset and takes its inputs free within the stated
 assumptions. The RSP and DAT inbound classes use ``lhn_fab_in_switch``, and
 the RSP and DAT outbound classes use ``lhn_fab_out_switch``, so these two
 jobs cover four of the fabric's six classes. The REQ switch and the snoop
-multicast have jobs of their own, which cover the other two.
+multicast have jobs of their own, which cover the other two. The checkers of
+all four switches take their reference queues from one module,
+``lhn_ref_queue``, a count and an array of entries that shifts on a pop.
 
 The REQ switch job compares requests by their stamps, the only field its
 harness leaves free. Its script names the compared bits in a macro
@@ -1255,17 +1264,32 @@ constant would otherwise keep registers with free initial values in the
 proof. With whole requests compared, pdr had not decided the REQ switch's
 order after 5 minutes on the loaded machine, where it was stopped.
 
-The REQ switch's wait bound is checked in simulation only, by
-``a_wait_bound_sva``. A head that no later request ranks ahead of is taken
-within 2 (ports - 1) cycles in which its slice's output register has room.
-The bound holds for any stamps, because a request taken at another port
-that ranks ahead of a waiting head restarts the head's count. In the system,
-stamps are acceptance cycles, so only requests accepted before the head can
-restart it. In the job at 3 ports, pdr proved the bound in one run (122 s of
-process time for the whole job), was still undecided after 13 minutes in
-the run of ``make formal``, and did not decide a stronger form, which adds
-the requests ranked ahead of the head, within 10 minutes. The bound was left
-out of the job so that the formal stage keeps a bounded time.
+The REQ switch job proves its wait bound by k-induction, with smtbmc and
+Yices to a depth of 8. A head that no later request ranks ahead of is
+taken within 2 (ports - 1) cycles in which its slice's output register has
+room (``a_wait_bound``). The bound holds for any stamps, because a request
+taken at another port that ranks ahead of a waiting head restarts the head's
+count. In the system, stamps are acceptance cycles, so only requests
+accepted before the head can restart it.
+
+The bound alone is not inductive, so the job proves further invariants as
+assertions and assumes none on the unit's state. The checker asserts that a
+head's count plus the requests queued at other ports that rank ahead of it
+never passes the bound (``a_wait_ahead``), and this also runs in
+simulation. Every counted cycle takes one of those requests, and a later one
+that ranks ahead restarts the count. The harness asserts, through
+hierarchical names, that the valid flags and data of each head register,
+output register and spare entry agree with the checker's reference queues,
+and that a queued request differs from the harness's own only in its stamp
+(and, at the output, its port). With these the induction passes from a
+depth of 2, and without ``a_wait_ahead`` its induction step fails on
+``a_wait_bound`` at a depth of 4. The job runs to a depth of 8 so that its
+base case reaches the planted faults below, which then end as FAIL with a
+trace from reset rather than as an undecided induction. The pdr engine had
+proved the bound alone once in 122 s of process time, was still undecided
+after 13 minutes in another run, and did not decide a stronger form, which
+adds the requests ranked ahead of the head, within 10 minutes, so the job no
+longer uses it.
 
 The snoop multicast job proves the copies at the fabric. The answers to
 those copies are collected by the snoop engine, whose job (lhn_snoop) proves
@@ -1369,13 +1393,30 @@ full (``a_out_order``), with a skid buffer that loads its output from the
 input while its spare entry is full (``a_head_order``), and with the
 tournament letting a lower candidate beat a higher one only when the higher
 is older (``a_out_order`` and ``a_routed_now``, and also ``a_oldest_now`` in
-a first run). The snoop multicast job failed with the sent flags never set,
-so that a copy goes again (``a_copy_exact``), with a head that retires while
+a first run). Those runs used the pdr engine. With induction, the job
+failed with port 2 never offered to the arbiter (``a_oldest_now`` at step
+3), with a skid buffer whose output register always loads from its input
+(``a_head_order`` and the harness's ``a_head_data`` at step 5), and with a
+switch that moves no head while its output register holds a request, though
+the skid entry is free (``a_wait_ahead`` at step 5). With ``a_wait_ahead``
+taken out of that copy, a bounded check of 20 steps from reset failed
+``a_wait_bound`` at step 8. With the bound of ``a_wait_bound`` lowered by one
+cycle in a copy of the checker, a bounded check of 20 steps failed it at
+step 8, so a head does wait the full 4 cycles at 3 ports.
+
+The snoop multicast job failed with the sent flags never set, so that a
+copy goes again (``a_copy_exact``), with a head that retires while
 port 0 still waits for its copy (``a_retire_after_copies``), and with every
 port taking slice 0's snoop (``a_port_order``). Its wait bound fails at 0
 cycles. The I/O write job failed with the same-AWID check removed from the issue stage
 (``a_same_id_order_now``) and with B offered before its write completes
 (``a_b_complete_now``), both ending as ERROR as described below.
+
+With the reference queue shared, the inbound, outbound and snoop jobs were
+run again against one fault each, and failed as expected: the inbound
+switch's data select taken as an OR (``a_delivery_order`` at step 4), the
+outbound switch's destination inverted (``a_delivery_order`` at step 5) and
+the snoop switch's sent flags never set (``a_copy_exact`` at step 5).
 
 The chain job failed with a request linked as the head behind a live tail
 (``a_chain_order``) and with an entry that keeps its looked-up flag after
@@ -1417,8 +1458,9 @@ as a known issue. It writes the
 figures of each file, the points not hit, the points excluded and the count
 of every cover point to ``build/coverage/report.txt``.
 
-The bound checker modules (``rtl/**/*_chk.sv``) hold assertions and
-reference models, and the macro models (``rtl/common/models``) stand in for
+The bound checker modules (``rtl/**/*_chk.sv``) and the reference queue
+that the fabric checkers share (``rtl/common/lhn_ref_queue.sv``) hold
+assertions and reference models, and the macro models (``rtl/common/models``) stand in for
 the memories, so both are left out. Every other exclusion is listed with its
 reason in ``dv/coverage/exclusions.txt``. The kinds of exclusion are given in
 the following table.
@@ -1429,7 +1471,8 @@ the following table.
 
    * - Exclusion
      - Reason
-   * - ``rtl/**/*_chk.sv``, ``rtl/common/models``
+   * - ``rtl/**/*_chk.sv``, ``rtl/common/lhn_ref_queue.sv``,
+       ``rtl/common/models``
      - Assertions and reference models, and simulation models of the memory
        macros, which are replaced by the macros in the layout
    * - Packages (``lhn_pkg``, ``lhn_io_pkg``, ``lhn_trk_pkg``,
@@ -1533,8 +1576,8 @@ benches are built with line, branch and cover property coverage in
 ``build/coverage/sim``, and each Verilator run writes its data beside its log
 (``<run folder>/verilator/<test>.log.dat``). ``make coverage`` finds the data
 through the log paths in the summary of that stage and runs nothing again.
-The testbenches, the bound checkers and the memory models are not
-instrumented for lines and branches (``dv/coverage.vlt``), because they are
+The testbenches, the bound checkers with their reference queue and the
+memory models are not instrumented for lines and branches (``dv/coverage.vlt``), because they are
 not counted, but the cover properties of the checkers are collected.
 
 The Verilator build options are given in the following table.
