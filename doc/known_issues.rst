@@ -112,9 +112,8 @@ each.
        invariants of the chain harness, add about 65 s of process time to
        the formal stage, from one run on a loaded machine.
    * - 5
-     - The formal jobs leave the I/O write unit's line counting and the REQ
-       switch's wait bound to simulation, and prove the tracker's line
-       chains at 3 entries at most
+     - The formal jobs leave the I/O write unit's line counting to
+       simulation, and prove the tracker's line chains at 3 entries at most
      - The I/O write job proves the same-AWID issue order and that a B
        response waits for its write, against the write table's completion
        flags, at 4 writes and 4 slots. That a write counts as complete only
@@ -123,9 +122,10 @@ each.
        The pdr engine did not decide them within 10 minutes at 2 writes and 2
        slots (15 minutes at 4 and 4 for the B order), and a bounded check
        reached 8 cycles in 2 minutes, too few for two writes. The REQ switch
-       job compares requests by stamp only, at 3 ports and 2 slices, and its
-       wait bound behind older requests is checked in simulation only,
-       because pdr did not decide it reliably within the formal stage's time.
+       job compares requests by stamp only, at 3 ports and 2 slices. Its wait
+       bound behind older requests is proved there by k-induction, at that
+       size only, in 29 s of process time and 88 s of wall-clock time in a
+       run of ``make formal`` on a loaded machine.
        The snoop multicast job runs at 3 ports and 2 slices. The buckets' job
        is proved by k-induction at 4 buckets (256 as shipped) and lines of 4
        bits, with retry FIFOs of 3 and link queues of 2, in 39 s of process

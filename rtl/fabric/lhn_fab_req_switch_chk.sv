@@ -29,6 +29,7 @@ module lhn_fab_req_switch_chk
   localparam int CountWidth = $clog2(StageDepth + 1);
   localparam int WaitBound = 2 * (PORTS - 1);
   localparam int WaitWidth = $clog2(WaitBound + 2);
+  localparam int AheadWidth = $clog2(WaitBound + 1);
 
   // A proof drives some fields and holds the rest constant. It compares only
   // the fields it drives, so that the registers of the rest drop out.
@@ -42,23 +43,32 @@ module lhn_fab_req_switch_chk
     return ((a ^ b) & KeyMask) == '0;
   endfunction
 
-  logic         [    SLICES-1:0][PORTS-1:0] accepted;
-  logic         [    SLICES-1:0][PORTS-1:0] late_older;
-  logic         [    SLICES-1:0][PORTS-1:0] source_ok;
-  logic         [CountWidth-1:0]            head_count_q[SLICES] [     PORTS];
-  lhn_req_msg_t                             head_entry_q[SLICES] [     PORTS] [StageDepth];
-  logic         [    SLICES-1:0]            slice_pop;
-  lhn_req_msg_t [    SLICES-1:0]            popped;
-  logic         [    SLICES-1:0]            delivered;
-  logic         [CountWidth-1:0]            out_count_q [SLICES];
-  lhn_req_msg_t                             out_entry_q [SLICES] [StageDepth];
-  logic         [ WaitWidth-1:0]            wait_q      [SLICES] [     PORTS];
-  logic         [    SLICES-1:0]            head_ok;
-  logic         [    SLICES-1:0]            pop_ok;
-  logic         [    SLICES-1:0]            out_ok;
-  logic         [    SLICES-1:0]            routed_ok;
-  logic         [    SLICES-1:0]            oldest_ok;
-  logic         [    SLICES-1:0]            wait_ok;
+  // Arbitration rank: stamp, then port
+  function automatic logic ranks_ahead(input logic [STAMP_WIDTH-1:0] stamp, input int port,
+                                       input logic [STAMP_WIDTH-1:0] other_stamp,
+                                       input int other_port);
+    return stamp_older(stamp, other_stamp) || ((stamp == other_stamp) && (port < other_port));
+  endfunction
+
+  logic         [   SLICES-1:0][     PORTS-1:0]                 accepted;
+  logic         [   SLICES-1:0][     PORTS-1:0]                 late_older;
+  logic         [   SLICES-1:0][     PORTS-1:0]                 source_ok;
+  logic         [   SLICES-1:0][     PORTS-1:0][CountWidth-1:0] head_count;
+  lhn_req_msg_t [   SLICES-1:0][     PORTS-1:0][StageDepth-1:0] head_entries;
+  logic         [   SLICES-1:0]                                 slice_pop;
+  lhn_req_msg_t [   SLICES-1:0]                                 popped;
+  logic         [   SLICES-1:0]                                 delivered;
+  logic         [   SLICES-1:0][CountWidth-1:0]                 out_count;
+  lhn_req_msg_t [   SLICES-1:0][StageDepth-1:0]                 out_entries;
+  logic         [WaitWidth-1:0]                                 wait_q       [SLICES][PORTS];
+  logic         [   SLICES-1:0][     PORTS-1:0][AheadWidth-1:0] ahead_count;
+  logic         [   SLICES-1:0]                                 head_ok;
+  logic         [   SLICES-1:0]                                 pop_ok;
+  logic         [   SLICES-1:0]                                 out_ok;
+  logic         [   SLICES-1:0]                                 routed_ok;
+  logic         [   SLICES-1:0]                                 oldest_ok;
+  logic         [   SLICES-1:0]                                 wait_ok;
+  logic         [   SLICES-1:0]                                 ahead_ok;
 
   // ---------------------------------------------------------------------------
   // Reference head queues per port and slice
@@ -80,32 +90,20 @@ module lhn_fab_req_switch_chk
     end
   end
 
-  // Entries are reset so that fields held constant in a proof stay constant
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int slice = 0; slice < SLICES; slice++) begin
-        for (int port = 0; port < PORTS; port++) begin
-          head_count_q[slice][port] <= '0;
-          for (int slot = 0; slot < StageDepth; slot++) begin
-            head_entry_q[slice][port][slot] <= '0;
-          end
-        end
-      end
-    end else begin
-      for (int slice = 0; slice < SLICES; slice++) begin
-        for (int port = 0; port < PORTS; port++) begin
-          head_count_q[slice][port] <= head_count_q[slice][port]
-                                     + CountWidth'(accepted[slice][port])
-                                     - CountWidth'(head_pop[slice][port]);
-          if (head_pop[slice][port]) begin
-            head_entry_q[slice][port][0] <= head_entry_q[slice][port][1];
-          end
-          if (accepted[slice][port]) begin
-            head_entry_q[slice][port][32'(head_count_q[slice][port])
-                                      -32'(head_pop[slice][port])] <= port_fab_req[port][slice];
-          end
-        end
-      end
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_head_slice
+    for (genvar port = 0; port < PORTS; port++) begin : g_head_port
+      lhn_ref_queue #(
+          .WIDTH($bits(lhn_req_msg_t)),
+          .DEPTH(StageDepth)
+      ) u_head_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (accepted[slice][port]),
+          .pop      (head_pop[slice][port]),
+          .push_data(port_fab_req[port][slice]),
+          .entries  (head_entries[slice][port]),
+          .count    (head_count[slice][port])
+      );
     end
   end
 
@@ -113,26 +111,19 @@ module lhn_fab_req_switch_chk
   // Reference output queues per slice
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int slice = 0; slice < SLICES; slice++) begin
-        out_count_q[slice] <= '0;
-        for (int slot = 0; slot < StageDepth; slot++) begin
-          out_entry_q[slice][slot] <= '0;
-        end
-      end
-    end else begin
-      for (int slice = 0; slice < SLICES; slice++) begin
-        out_count_q[slice] <= out_count_q[slice] + CountWidth'(slice_pop[slice])
-                            - CountWidth'(delivered[slice]);
-        if (delivered[slice]) begin
-          out_entry_q[slice][0] <= out_entry_q[slice][1];
-        end
-        if (slice_pop[slice]) begin
-          out_entry_q[slice][32'(out_count_q[slice])-32'(delivered[slice])] <= popped[slice];
-        end
-      end
-    end
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_out_slice
+    lhn_ref_queue #(
+        .WIDTH($bits(lhn_req_msg_t)),
+        .DEPTH(StageDepth)
+    ) u_out_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (slice_pop[slice]),
+        .pop      (delivered[slice]),
+        .push_data(popped[slice]),
+        .entries  (out_entries[slice]),
+        .count    (out_count[slice])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -146,11 +137,28 @@ module lhn_fab_req_switch_chk
       for (int port = 0; port < PORTS; port++) begin
         late_older[slice][port] = 1'b0;
         for (int other = 0; other < PORTS; other++) begin
-          if ((other != port) && accepted[slice][other] && (stamp_older(
-                  port_fab_req[other][slice].stamp, head[slice][port].stamp
-              ) || ((port_fab_req[other][slice].stamp == head[slice][port].stamp) &&
-                    (other < port)))) begin
+          if ((other != port) && accepted[slice][other] && ranks_ahead(
+                  port_fab_req[other][slice].stamp, other, head[slice][port].stamp, port
+              )) begin
             late_older[slice][port] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Messages queued at other ports that rank ahead of each head
+  always_comb begin
+    for (int slice = 0; slice < SLICES; slice++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        ahead_count[slice][port] = '0;
+        for (int other = 0; other < PORTS; other++) begin
+          for (int slot = 0; slot < StageDepth; slot++) begin
+            if ((other != port) && (slot < 32'(head_count[slice][other])) && ranks_ahead(
+                    head_entries[slice][other][slot].stamp, other, head[slice][port].stamp, port
+                )) begin
+              ahead_count[slice][port] = ahead_count[slice][port] + 1'b1;
+            end
           end
         end
       end
@@ -186,22 +194,26 @@ module lhn_fab_req_switch_chk
       head_ok[slice] = 1'b1;
       oldest_ok[slice] = 1'b1;
       wait_ok[slice] = 1'b1;
+      ahead_ok[slice] = 1'b1;
       pop_ok[slice] = ((head_pop[slice] & (head_pop[slice] - 1'b1)) == '0)
                     && ((head_pop[slice] & ~head_valid[slice]) == '0);
-      out_ok[slice] = (fab_slc_req_valid[slice] == (out_count_q[slice] != '0))
+      out_ok[slice] = (fab_slc_req_valid[slice] == (out_count[slice] != '0))
                     && (!fab_slc_req_valid[slice] || same_request(fab_slc_req[slice],
-                                                                  out_entry_q[slice][0])) &&
-          (32'(out_count_q[slice]) + 32'(slice_pop[slice]) - 32'(delivered[slice]) <= StageDepth);
+                                                                  out_entries[slice][0])) &&
+          (32'(out_count[slice]) + 32'(slice_pop[slice]) - 32'(delivered[slice]) <= StageDepth);
       routed_ok[slice] = !fab_slc_req_valid[slice] ||
           (slice_of(fab_slc_req[slice].req.addr) == SLICE_ID_WIDTH'(slice));
       for (int port = 0; port < PORTS; port++) begin
-        head_ok[slice] &= (head_valid[slice][port] == (head_count_q[slice][port] != '0))
+        head_ok[slice] &= (head_valid[slice][port] == (head_count[slice][port] != '0))
                         && (!head_valid[slice][port]
                             || same_request(
-            head[slice][port], head_entry_q[slice][port][0]
-        )) && (32'(head_count_q[slice][port]) + 32'(accepted[slice][port]) -
+            head[slice][port], head_entries[slice][port][0]
+        )) && (32'(head_count[slice][port]) + 32'(accepted[slice][port]) -
                32'(head_pop[slice][port]) <= StageDepth);
         wait_ok[slice] &= 32'(wait_q[slice][port]) <= WaitBound;
+        ahead_ok[slice] &= head_valid[slice][port] ?
+            (32'(wait_q[slice][port]) + 32'(ahead_count[slice][port]) <= WaitBound) :
+            (wait_q[slice][port] == '0);
         for (int other = 0; other < PORTS; other++) begin
           if ((other != port) && head_pop[slice][port] && head_valid[slice][other]) begin
             oldest_ok[slice] &= !stamp_older(head[slice][other].stamp, head[slice][port].stamp) &&
@@ -220,7 +232,14 @@ module lhn_fab_req_switch_chk
   // not yet taken, at most one head is taken per cycle, and the slice's
   // output register carries the heads taken, in the order taken. So every
   // message accepted leaves once, and each port's messages to a slice leave
-  // in the order accepted.
+  // in the order accepted. A head that no later message ranks ahead of is
+  // taken within 2 (PORTS - 1) cycles in which its slice's output register
+  // has room.
+  //
+  // A head's count plus the messages queued at other ports that rank ahead
+  // of it never passes the bound. Every cycle counted takes one of those
+  // messages, and a later one that ranks ahead restarts the count. This is
+  // the invariant that lets induction prove the bound.
   always @(posedge clk) begin
     if (rst_n) begin
       a_head_order :
@@ -242,6 +261,15 @@ module lhn_fab_req_switch_chk
       a_oldest_now :
       assert (&oldest_ok)
       else $error("request switch took a head ahead of an older one, slices %b", oldest_ok);
+
+      a_wait_bound :
+      assert (&wait_ok)
+      else $error("request head waited more than %0d free cycles, slices %b", WaitBound, wait_ok);
+
+      a_wait_ahead :
+      assert (&ahead_ok)
+      else
+        $error("request head wait and the messages ahead pass %0d, slices %b", WaitBound, ahead_ok);
     end
   end
 
@@ -279,12 +307,13 @@ module lhn_fab_req_switch_chk
   assert property (&out_ok)
   else $error("request switch output disagrees with the heads taken, slices %b", out_ok);
 
-  // A head that no later message ranks ahead of is taken within
-  // 2 (PORTS - 1) cycles in which its slice's output register has room. The
-  // proof engine did not decide this bound, so it is checked here only.
   a_wait_bound_sva :
   assert property (&wait_ok)
   else $error("request head waited more than %0d free cycles, slices %b", WaitBound, wait_ok);
+
+  a_wait_ahead_sva :
+  assert property (&ahead_ok)
+  else $error("request head wait and the messages ahead pass %0d, slices %b", WaitBound, ahead_ok);
 
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
     a_pop_onehot :
