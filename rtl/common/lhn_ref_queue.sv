@@ -19,6 +19,7 @@ module lhn_ref_queue #(
 
   logic [CountWidth-1:0]            count_q;
   logic [CountWidth-1:0]            write_slot;
+  logic                             push_taken;
   logic                             entry_en;
   logic [     DEPTH-1:0][WIDTH-1:0] shifted;
   logic [     DEPTH-1:0][WIDTH-1:0] entry_d;
@@ -39,12 +40,13 @@ module lhn_ref_queue #(
   // entry left. A push onto a full queue with no pop is dropped, and the
   // checkers flag it by their own room checks.
   assign write_slot = count_q - CountWidth'(pop);
+  assign push_taken = push && (pop || (count_q != CountWidth'(DEPTH)));
   assign shifted    = entry_q >> WIDTH;
-  assign entry_en   = push || pop;
+  assign entry_en   = push_taken || pop;
 
   always_comb begin
     for (int slot = 0; slot < DEPTH; slot++) begin
-      if (push && (write_slot == CountWidth'(slot))) begin
+      if (push_taken && (write_slot == CountWidth'(slot))) begin
         entry_d[slot] = push_data;
       end else if (pop) begin
         entry_d[slot] = shifted[slot];
@@ -64,7 +66,7 @@ module lhn_ref_queue #(
       count_q <= '0;
       entry_q <= '0;
     end else if (entry_en) begin
-      count_q <= count_q + CountWidth'(push) - CountWidth'(pop);
+      count_q <= count_q + CountWidth'(push_taken) - CountWidth'(pop);
       entry_q <= entry_d;
     end
   end
