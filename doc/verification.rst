@@ -837,7 +837,7 @@ Test           Target                                       Make target     Stat
 lat_slc_hit    SLC-hit read, at most 18 cycles              ``make test``   passes
 lat_forward    Forward, at most 8 cycles port to port       ``make test``   passes
 bw_slc_hit     At least 3.2 DAT out beats per cycle         ``make test``   passes
-fair_one_line  First-arrival order, one retry at most       ``make test``   planned
+fair_one_line  First-arrival order, one retry at most       ``make test``   passes
 =============  ===========================================  ==============  =======
 
 Seed runs of the targets
@@ -919,6 +919,12 @@ lat_slc_hit  First beat after acceptance    18 cycles  17 cycles (20 seeds)  17 
 lat_forward  Port to port beyond the owner  8 cycles   8 cycles (20 seeds)   8 cycles (20 seeds)
 lat_forward  Whole read less the owner      26 cycles  24 cycles (20 seeds)  24 cycles (20 seeds)
 ===========  =============================  =========  ====================  =======================
+
+fair_one_line and fair_one_line_atomic were run on seeds 1 to 19 in both
+simulators on the RTL of commit 6ceead5, with the runner of ``make test``
+given a list of those seeds, two runs at a time beside the seed sweep. All 76
+runs passed. In every run the requests to the one line were granted in
+arrival order and none was retried, against a limit of one retry.
 
 On the RTL of commit 2649ddb, which adds the timing changes of
 the full top and the completion pass's lookup state to the RTL above, the
