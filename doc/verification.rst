@@ -923,8 +923,9 @@ lat_forward  Whole read less the owner      26 cycles  24 cycles (20 seeds)  24 
 fair_one_line and fair_one_line_atomic were run on seeds 1 to 19 in both
 simulators on the RTL of commit 6ceead5, with the runner of ``make test``
 given a list of those seeds, two runs at a time beside the seed sweep. All 76
-runs passed. In every run the requests to the one line were granted in
-arrival order and none was retried, against a limit of one retry.
+runs passed. In every run the sixteen requests to the one line received
+their first data beat in the order in which they were first accepted, and
+none was retried, against a limit of one retry.
 
 On the RTL of commit 2649ddb, which adds the timing changes of
 the full top and the completion pass's lookup state to the RTL above, the
