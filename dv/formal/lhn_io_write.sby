@@ -1,13 +1,16 @@
 # -----------------------------------------------------------------------------
 # lhn_io_write.sby
-# I/O write same-ID issue order and B completion proof
+# I/O write issue order, completion and B order proof
 # -----------------------------------------------------------------------------
 
 [options]
 mode prove
+depth 2
 
+# The checker's invariants make the rules inductive in two steps, where pdr
+# found none of its own within 15 minutes
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top lhn_io_write_formal lhn_pkg.sv lhn_io_pkg.sv lhn_ram_1r1w.sv lhn_fifo.sv lhn_skid.sv lhn_io_desc_queue.sv lhn_io_write.sv lhn_io_write_chk.sv lhn_io_write_formal.sv

@@ -140,6 +140,77 @@ module lhn_io_write_formal
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Induction invariants of the home's side
+  // ---------------------------------------------------------------------------
+
+  // Every line the home holds, in the request buffer or taken, is issued, in
+  // a held slot and not yet answered, and it is held in one place only
+  localparam int SlotWidth = $clog2(SLOTS);
+  localparam int ReqWidth = SlotWidth + LINE_ADDR_WIDTH + $bits(lhn_opcode_e);
+
+  logic [SlotWidth:0] tail;
+  logic [SlotWidth:0] issue;
+  logic [SLOTS-1:0] slot_done;
+  logic [SLOTS-1:0] slot_issued;
+  logic req_out_valid;
+  logic req_skid_valid;
+  logic [SlotWidth-1:0] req_out_slot;
+  logic [SlotWidth-1:0] req_skid_slot;
+  logic home_ok;
+
+  assign tail           = u_write.tail_q;
+  assign issue          = u_write.issue_q;
+  assign slot_done      = u_write.slot_done_q;
+  assign req_out_valid  = u_write.u_req_out.out_valid_q;
+  assign req_skid_valid = u_write.u_req_out.skid_valid_q;
+  assign req_out_slot   = u_write.u_req_out.out_data_q[ReqWidth-1-:SlotWidth];
+  assign req_skid_slot  = u_write.u_req_out.skid_data_q[ReqWidth-1-:SlotWidth];
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic [SlotWidth-1:0] offset;
+      offset = SlotWidth'(slot) - tail[SlotWidth-1:0];
+      slot_issued[slot] = (SlotWidth + 1)'(offset) < (issue - tail);
+    end
+    home_ok = ((requested_q & ~(slot_issued & ~slot_done)) == '0)
+            && (!req_skid_valid || req_out_valid);
+    if (req_out_valid) begin
+      home_ok = home_ok && slot_issued[req_out_slot] && !slot_done[req_out_slot]
+              && !requested_q[req_out_slot];
+    end
+    if (req_skid_valid) begin
+      home_ok = home_ok && slot_issued[req_skid_slot] && !slot_done[req_skid_slot]
+              && !requested_q[req_skid_slot] && (req_skid_slot != req_out_slot);
+    end
+  end
+
+  // The checker's reference holds only the bursts this harness sends
+  logic bursts_ok;
+
+  always_comb begin
+    bursts_ok = 1'b1;
+    for (int entry = 0; entry < WRITES; entry++) begin
+      if (u_write.u_lhn_io_write_chk.ref_live_q[entry]) begin
+        bursts_ok = bursts_ok
+                  && (u_write.u_lhn_io_write_chk.ref_type_q[entry] == AXI_BURST_INCR)
+                  && (u_write.u_lhn_io_write_chk.ref_size_q[entry] == 3'd5)
+                  && (u_write.u_lhn_io_write_chk.ref_len_q[entry] <= 8'd3)
+                  && ((u_write.u_lhn_io_write_chk.ref_addr_q[entry]
+                       >> (LINE_OFFSET_WIDTH + LINE_BITS)) == '0)
+                  && (u_write.u_lhn_io_write_chk.ref_addr_q[entry][4:0] == '0);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_inv_home_now : assert (home_ok);
+
+      a_inv_bursts_now : assert (bursts_ok);
+    end
+  end
+
   /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule
