@@ -7,8 +7,8 @@
 mode prove
 depth 2
 
-# The checker's invariants make the rules inductive in two steps, where pdr
-# found none of its own within 15 minutes
+# The checker's invariants make the rules inductive in two steps. pdr did not
+# decide the job within 10 minutes, with or without them.
 [engines]
 smtbmc bitwuzla
 
