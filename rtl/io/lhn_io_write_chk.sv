@@ -403,7 +403,7 @@ module lhn_io_write_chk
                      && ((b_ptr_q - b_seq_q) == (SeqWidth'(b_out_valid) + SeqWidth'(b_skid_valid)))
                      && (!b_out_valid || (b_out_id == ref_id_q[b_seq_q[TableWidth-1:0]]))
                      && (!b_skid_valid
-                         || (b_skid_id == ref_id_q[TableWidth'(b_seq_q[TableWidth-1:0] + 1'b1)]));
+                         || (b_skid_id == ref_id_q[b_seq_q[TableWidth-1:0]+1'b1]));
 
   // The descriptor queue holds the bursts of the writes whose data is not yet
   // all in. Its RAM is written at the table's own index.
@@ -422,17 +422,18 @@ module lhn_io_write_chk
                  && (desc_ram_ok == '1)
                  && (!desc_fetch_pending
                      || (lhn_io_burst_t'(desc_read_data)
-                         == ref_burst[TableWidth'(desc_fetch_ptr[TableWidth-1:0] - 1'b1)]));
+                         == ref_burst[desc_fetch_ptr[TableWidth-1:0]-1'b1]));
 
   always_comb begin
     stage_ok = (32'(stage_read_ptr) < StageDepth) &&
-        (stage_write_ptr == stage_step(stage_read_ptr, stage_count)) && (
-        w_valid == (stage_count != '0)) && (!w_valid || (lhn_io_burst_t'(stage_out) == head_burst));
+        (stage_write_ptr == stage_step(stage_read_ptr, stage_count));
+    stage_ok = stage_ok && (w_valid == (stage_count != '0));
+    stage_ok = stage_ok && (!w_valid || (lhn_io_burst_t'(stage_out) == head_burst));
     for (int position = 1; position < StageDepth; position++) begin
       if (32'(stage_count) > position) begin
         stage_ok = stage_ok &&
             (lhn_io_burst_t'(stage_entry[stage_step(stage_read_ptr, 2'(position))]) ==
-             ref_burst[TableWidth'(w_seq_q[TableWidth-1:0]+TableWidth'(position))]);
+             ref_burst[w_seq_q[TableWidth-1:0]+TableWidth'(position)]);
       end
     end
   end
