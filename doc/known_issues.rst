@@ -109,18 +109,23 @@ each.
        second simulator's top-level runs are the largest part left, about
        50 s of CPU time each, most of it idle cycles of directed tests.
    * - 5
-     - The formal jobs leave the I/O write unit's line counting and the REQ
-       switch's wait bound to simulation, and prove the tracker's line
-       chains at 2 entries only
-     - The I/O write job proves the same-AWID issue order and that a B
-       response waits for its write, against the write table's completion
-       flags, at 4 writes and 4 slots. That a write counts as complete only
-       when every line is answered, and that B responses leave in
-       acceptance order, are checked in simulation only, by the unit's
-       bound checker. The pdr engine did not decide them within 10 minutes
-       at 2 writes and 2 slots (15 minutes at 4 and 4 for the B order), and
-       a bounded check reached 8 cycles in 2 minutes, too few for two
-       writes. The REQ switch job compares requests by stamp only, at 3
+     - The formal jobs leave the REQ switch's wait bound to simulation, and
+       prove the tracker's line chains at 2 entries only and the I/O write
+       unit with increasing bursts only
+     - The I/O write job proves the same-AWID issue order, that a write
+       counts as complete only when every one of its lines is answered, and
+       that B responses leave in acceptance order, at 4 writes and 4 slots,
+       by k-induction with invariants of the unit's state (43 s of process
+       time in ``make formal``). Its harness sends increasing bursts of full
+       beats only and no write grant, so wrapping and fixed bursts, partial
+       strobes and the data path to the home are checked in simulation only.
+       Its first induction runs, with wrapping bursts still open to the
+       reference, showed that the W engine's room check is computed at the
+       slot ring's pointer width. Below 16 slots the sum overflows when a
+       wrapping burst of up to 8 lines meets a full ring, and below 8 slots
+       the burst's line count itself is cut to that width. The shipped 32
+       slots are clear of both, and the slot parameter has no check of its
+       own. The REQ switch job compares requests by stamp only, at 3
        ports and 2 slices, and its wait bound behind older requests is
        checked in simulation only, because pdr did not decide it reliably
        within the formal stage's time. The snoop multicast job runs at 3

@@ -1070,7 +1070,12 @@ a time, at a load average near 35 on 8 cores. They took 59, 59 and 35
 seconds of wall-clock time. A later run of ``make formal`` on the RTL as
 committed, three jobs at once on that machine, passed all 16 jobs in about
 12 minutes of wall-clock time, the three new jobs taking 22, 25 and 10 s of
-process time. The times vary by about a third from run to run.
+process time. The I/O write job was then moved to k-induction, and a run of
+``make formal`` with it, two jobs at once (``FORMAL_PARALLEL=2``) at a load
+average near 30 on 8 cores, passed all 16 jobs in 17 minutes 46 seconds of
+wall-clock time and 7 minutes 34 seconds of CPU time. The I/O write job took
+43 s of process time and 2 minutes 53 seconds of wall-clock time there. The
+times vary by about a third from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -1234,12 +1239,14 @@ process time. The times vary by about a third from run to run.
      - 4 writes (64 as shipped), 4 line slots (32 as shipped), AWIDs of 1
        bit, increasing bursts of 1 to 4 full beats in the first 4 lines
      - A line of a write issues only when every older write with its AWID
-       is complete in the write table, and a B response is offered only for
-       the oldest write and only once it is complete. The home answers only
-       lines it has taken, each once, and each beat writes all its lanes or
-       none.
-     - abc pdr, unbounded
-     - proved in 9 s
+       is complete, both in the write table and by the line slots, and a
+       B response is offered only for the oldest write and only once it is
+       complete. A write counts as complete only once all its data is in and
+       every one of its lines is answered, and B responses leave in
+       acceptance order. The home answers only lines it has taken, each
+       once, and each beat writes all its lanes or none.
+     - smtbmc bitwuzla, k-induction of depth 2, unbounded
+     - proved in 43 s
 
 Each proof starts from reset and takes its inputs free within the stated
 assumptions. The RSP and DAT inbound classes use ``lhn_fab_in_switch``, and
@@ -1271,20 +1278,74 @@ The snoop multicast job proves the copies at the fabric. The answers to
 those copies are collected by the snoop engine, whose job (lhn_snoop) proves
 one counted answer per copy sent before an entry completes.
 
-The I/O write job takes the write table's completion flags as given. That a
-write counts as complete only once all its data is in and every one of its
-lines is answered is checked in simulation only, by ``a_same_id_visible`` and
-``a_same_id_b`` in the unit's bound checker, which follow the line slots
-rather than the table's counts. With those two in the job, pdr decided
-neither within 10 minutes at 2 writes and 2 slots, and a bounded check with
-smtbmc reached only 8 cycles in 2 minutes 15 seconds at 4 and 4 on the
-loaded machine, too few for two writes to complete. That B responses leave
-in acceptance order (``a_b_order_sva``, against a queue of the AWIDs
-accepted) is also checked in simulation only, because pdr had not decided
-it after 15 minutes at 4 and 4. The harness sends no write grant, so the
-data path to the home is outside the job. The unit's line strobe select is
-turned into a shifter whose unused positions are x, which the job's script
-leaves free (``setundef -anyseq``), because the model conversion refuses x.
+The I/O write job proves its rules by k-induction, because they are not
+inductive on their own. The write table, line slots, descriptor queue and B
+buffer can hold states that no run reaches. Without help, pdr decided
+neither the line count nor the B order within 10 minutes at 2 writes and 2
+slots, nor the B order within 15 minutes at 4 and 4. The unit's bound
+checker therefore carries invariants, named ``a_inv_*``, that tie the unit's
+state to the checker's reference, and the job proves them together with the
+rules. They are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Invariant
+     - Holds that
+   * - ``a_inv_order_now``
+     - The table's accept and W pointers equal the reference's counts, the
+       open write count equals the writes accepted and not yet answered, and
+       the B pointer lies between the oldest live write and the W pointer.
+   * - ``a_inv_entries_now``
+     - Every live write has the reference's AWID, line count and data flag.
+       Its answered lines and the lines waiting in its slots add up to the
+       lines its burst has been given so far (all of them once its data is
+       in). A write whose B response has left the table is complete, and a
+       write no longer live has no line waiting.
+   * - ``a_inv_ring_now``
+     - The slot pointers are in order and no slot that has not issued is
+       answered.
+   * - ``a_inv_w_engine_now``
+     - The W engine's beat count matches the reference, its head burst is
+       the one of the oldest write whose data is not all in, and in an
+       increasing burst its address and previous line are those of its beat.
+   * - ``a_inv_desc_now``, ``a_inv_stage_now``
+     - The descriptor queue's RAM, pending read and stage hold the bursts of
+       the writes whose data is not all in, in order, and their counts
+       match the table's pointers.
+   * - ``a_inv_b_buffer_now``
+     - The B buffer holds the AWIDs of the writes from the oldest live one
+       up to the table's B pointer, in order.
+   * - ``a_inv_home_now`` (harness)
+     - Every line the home holds, in the request buffer or taken, has
+       issued, is in a held slot, has not been answered and is held in one
+       place only.
+   * - ``a_inv_bursts_now`` (harness)
+     - The checker's reference holds only bursts of the kind the harness
+       sends.
+
+The checker's invariants also run in simulation, each in an immediate and a
+concurrent form, so a state that breaks one shows there too. They read the
+descriptor queue's RAM and stage and the B buffer through hierarchical names
+in the bind, and so need the flop build of the RAM wrapper, which is the one
+every simulation uses. The harness's two invariants depend on what the
+harness sends, and they run in the proof only.
+
+With the invariants the induction step holds at depth 2, and at depth 1 it
+fails on ``a_inv_w_engine_now``. The bitwuzla solver proved the job in 43 s
+of process time in the run of ``make formal`` described above. In single
+runs with the same invariants at a load average above 20, yices took 249 s
+of process time at depth 3 and was still undecided at depth 2 after 4
+minutes 46 seconds of wall-clock time, and pdr was still undecided after 10
+minutes. Both were stopped there.
+
+The harness sends no write grant, so the data path to the home is outside
+the job, and it sends increasing bursts of full beats only. Wrapping and
+fixed bursts and partial strobes are checked in simulation only. The unit's
+line strobe select is turned into a shifter whose unused positions are x,
+which the job's script leaves free (``setundef -anyseq``), because the model
+conversion refuses x.
 
 The grant job assumes that the linking stage removes at most one
 reservation per cycle and only from a valid head, and the link job proves
@@ -1373,9 +1434,47 @@ a first run). The snoop multicast job failed with the sent flags never set,
 so that a copy goes again (``a_copy_exact``), with a head that retires while
 port 0 still waits for its copy (``a_retire_after_copies``), and with every
 port taking slice 0's snoop (``a_port_order``). Its wait bound fails at 0
-cycles. The I/O write job failed with the same-AWID check removed from the issue stage
-(``a_same_id_order_now``) and with B offered before its write completes
-(``a_b_complete_now``), both ending as ERROR as described below.
+cycles.
+
+The I/O write job's faults are listed in ``dv/formal/mutants.tsv`` and run
+by ``dv/formal/mutants.sh``, which applies each to a copy of the sources
+under ``build/formal_mutants`` and runs the job there as a bounded check
+from reset (smtbmc, 16 cycles), so that a kill is a trace. With
+``--properties-only`` the invariants are removed from the run, to show that
+a rule itself fails and not only an invariant. Neither run is part of ``make
+formal``. The results are given in the following table, with the assertions
+that failed first and the step (cycle from reset) at which they failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 26 26
+
+   * - Fault
+     - Change
+     - Failed with invariants
+     - Failed without them
+   * - F01
+     - A write counts as complete one line early
+     - ``a_same_id_visible_now`` (5)
+     - ``a_same_id_b_now`` (5)
+   * - F02
+     - B responses carry the AWID of the other write of their pair (0 and
+       1, 2 and 3)
+     - ``a_inv_b_buffer_now`` (6)
+     - ``a_b_order_now`` (6)
+   * - F03
+     - The same-AWID check is removed from the issue stage
+     - ``a_same_id_order_now`` and ``a_same_id_visible_now`` (5)
+     - ``a_same_id_order_now`` and ``a_same_id_visible_now`` (5)
+   * - F04
+     - B is offered before its write completes
+     - ``a_b_complete_now`` (3)
+     - ``a_b_complete_now`` (3)
+
+F02 was also run in io_wrap_ring in the second simulator, on a copy of the
+sources, where the test failed on ``a_same_id_b``, ``a_b_order`` and
+``a_inv_b_buffer`` in both their immediate and concurrent forms, and on
+``a_inv_entries`` once the reference had retired the wrong write.
 
 The chain job failed with a request linked as the head behind a live tail
 (``a_chain_order``) and with an entry that keeps its looked-up flag after
@@ -1387,7 +1486,7 @@ was also run in the tracker's unit testbench in the second simulator, where
 tracker_chain and tracker_claim failed on ``a_chain_order`` in both its
 immediate and concurrent forms.
 
-In the grant, issue and I/O write jobs a failed proof ends as ERROR rather
+In the grant and issue jobs a failed proof ends as ERROR rather
 than FAIL, because the conversion of the pdr engine's counterexample into a
 trace stops on these designs. The job still fails. To see the trace, the job
 is run again with ``mode bmc`` and the smtbmc engine.
