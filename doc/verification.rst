@@ -1281,8 +1281,8 @@ one counted answer per copy sent before an entry completes.
 The I/O write job proves its rules by k-induction, because they are not
 inductive on their own. The write table, line slots, descriptor queue and B
 buffer can hold states that no run reaches. Without help, pdr decided
-neither the line count nor the B order within 10 minutes at 2 writes and 2
-slots, nor the B order within 15 minutes at 4 and 4. The unit's bound
+neither of the line count rules within 10 minutes at 2 writes and 2 slots,
+and had not decided the B order after 15 minutes at 4 and 4. The unit's bound
 checker therefore carries invariants, named ``a_inv_*``, that tie the unit's
 state to the checker's reference, and the job proves them together with the
 rules. They are listed in the following table.
