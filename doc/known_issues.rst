@@ -120,12 +120,14 @@ each.
        beats only and no write grant, so wrapping and fixed bursts, partial
        strobes and the data path to the home are checked in simulation only.
        Its first induction runs, with wrapping bursts still open to the
-       reference, showed that the W engine's room check adds the slots held
-       and a wrapping burst's lines (up to 8) at the slot ring's pointer
-       width, which at 4 slots, as in the job, lets such a burst into a full
-       ring. The shipped 32 slots leave room for the sum, but at 8 slots and
-       at 4 or fewer it wraps around, and the slot parameter has no check of
-       its own. The REQ switch job compares requests by stamp only, at 3
+       reference, failed on the W engine's room check, which adds the slots
+       held and a wrapping burst's lines (up to 8) at the slot ring's
+       pointer width. By reasoning, at 4 slots, as in the job, the sum wraps
+       around and lets such a burst into a full ring. This was not
+       reproduced from reset. The shipped 32 slots leave room for the sum,
+       but at 8 slots and at 4 or fewer it wraps around, and the slot
+       parameter has no check of its own. The REQ switch job compares
+       requests by stamp only, at 3
        ports and 2 slices, and its wait bound behind older requests is
        checked in simulation only, because pdr did not decide it reliably
        within the formal stage's time. The snoop multicast job runs at 3
