@@ -122,11 +122,14 @@ each.
        Its first induction runs, with wrapping bursts still open to the
        reference, failed on the W engine's room check, which adds the slots
        held and a wrapping burst's lines (up to 8) at the slot ring's
-       pointer width. By reasoning, at 4 slots, as in the job, the sum wraps
-       around and lets such a burst into a full ring. This was not
-       reproduced from reset. The shipped 32 slots leave room for the sum,
-       but at 8 slots and at 4 or fewer it wraps around, and the slot
-       parameter has no check of its own. The REQ switch job compares
+       pointer width. At 4 slots, as in the job, the sum wraps around and
+       lets such a burst into a full ring. A bounded check from reset with a
+       copy of the harness that sends wrapping bursts of 4 lines, which is
+       not kept, showed it in 12 cycles: the second burst's first beat was
+       taken with 4 slots held, and the slot pointers then read the ring as
+       empty. The shipped 32 slots leave room for the sum, but at 8 slots
+       and at 4 or fewer it wraps around, and the slot parameter has no
+       check of its own. The REQ switch job compares
        requests by stamp only, at 3
        ports and 2 slices, and its wait bound behind older requests is
        checked in simulation only, because pdr did not decide it reliably
