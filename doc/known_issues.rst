@@ -112,28 +112,36 @@ each.
        invariants of the chain harness, add about 65 s of process time to
        the formal stage, from one run on a loaded machine.
    * - 5
-     - The formal jobs leave the I/O write unit's line counting to
-       simulation, and prove the tracker's line chains at 3 entries at most
-     - The I/O write job proves the same-AWID issue order and that a B
-       response waits for its write, against the write table's completion
-       flags, at 4 writes and 4 slots. That a write counts as complete only
-       when every line is answered, and that B responses leave in acceptance
-       order, are checked in simulation only, by the unit's bound checker.
-       The pdr engine did not decide them within 10 minutes at 2 writes and 2
-       slots (15 minutes at 4 and 4 for the B order), and a bounded check
-       reached 8 cycles in 2 minutes, too few for two writes. The REQ switch
-       job compares requests by stamp only, at 3 ports and 2 slices. Its wait
-       bound behind older requests is proved there by k-induction, at that
-       size only, in 29 s of process time and 88 s of wall-clock time in a
-       run of ``make formal`` on a loaded machine.
-       The snoop multicast job runs at 3 ports and 2 slices. The buckets' job
-       is proved by k-induction at 4 buckets (256 as shipped) and lines of 4
-       bits, with retry FIFOs of 3 and link queues of 2, in 39 s of process
-       time. The arrival order of a line's chain and one active entry per
-       line are proved at 3 entries (two requests and a claim) and lines of 1
-       bit, by k-induction in 9 s of process time. Both proofs rest on
-       invariants of their harnesses that hold only under the harnesses'
-       assumptions, so those invariants are not run in simulation. The chain
+     - The formal proofs run at small sizes, and prove the tracker's line
+       chains at 3 entries and the I/O write unit with increasing bursts only
+     - The I/O write job proves the same-AWID issue order, that a write
+       counts as complete only when every one of its lines is answered, and
+       that B responses leave in acceptance order, at 4 writes and 4 slots,
+       by k-induction with invariants of the unit's state (43 s of process
+       time in ``make formal``). Its harness sends increasing bursts of full
+       beats only and no write grant, so wrapping and fixed bursts, partial
+       strobes and the data path to the home are checked in simulation only.
+       Its first induction runs, with wrapping bursts still open to the
+       reference, failed on the W engine's room check, which added the slots
+       held and a wrapping burst's lines (up to 8) at the slot ring's pointer
+       width. At 8 slots and at 4 or fewer the sum wrapped around and let such
+       a burst into a full ring, which a bounded check from reset showed in
+       12 cycles at 4 slots. The shipped 32 slots left room for the sum. The
+       check now adds at a width that holds the slots and the longest
+       wrapping burst, which is the pointer width at 32 slots. A wrapping
+       burst still needs as many slots as it has lines, so below 8 slots
+       the unit takes increasing bursts only. The REQ switch job compares
+       requests by stamp only, at 3 ports and 2 slices. Its wait bound behind
+       older requests is proved there by k-induction, at that size only, in
+       29 s of process time. The snoop multicast job runs at 3 ports and 2
+       slices. The buckets' job is proved by k-induction at 4 buckets (256
+       as shipped) and lines of 4 bits, with retry FIFOs of 3 and link
+       queues of 2, in 39 s of process time. The arrival order of a line's
+       chain and one active entry per line are proved at 3 entries (two
+       requests and a claim) and lines of 1 bit, by k-induction in 9 s of
+       process time. These proofs rest on invariants of their harnesses or
+       checkers. The invariants of the tracker harnesses hold only under the
+       harnesses' assumptions, so they are not run in simulation. The chain
        checker has no rule of progress, so a copy that drops a claim's
        successor from its chain passed the checker's four properties in a
        bounded check of 12 cycles, and only the invariant ``a_inv_succ``
