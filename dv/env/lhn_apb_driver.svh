@@ -12,6 +12,7 @@ class lhn_apb_access;
   bit                        done;
   longint                    setup_cycle;
   longint                    done_cycle;
+  int                        waits;
 endclass
 
 class lhn_apb_driver;
@@ -24,6 +25,8 @@ class lhn_apb_driver;
   longint            irq_rises;
   bit                irq_q;
   int                wait_states;
+  longint            release_cycle;
+  bit                in_reset;
 
   function new(virtual lhn_apb_if link);
     vif = link;
@@ -36,6 +39,14 @@ class lhn_apb_driver;
     access_phase = 1'b0;
     irq_q        = 1'b0;
     wait_states  = 0;
+    in_reset     = 1'b1;
+  endfunction
+
+  // A setup phase in the cycle after the edge that ends reset meets the
+  // registers' own reset and takes exactly one wait state. Every later one
+  // takes none.
+  function int waits_due(lhn_apb_access a);
+    return (a.setup_cycle <= release_cycle + 1) ? 1 : 0;
   endfunction
 
   function lhn_apb_access post(bit write, bit [APB_ADDR_WIDTH-1:0] addr, bit [APB_DATA_WIDTH-1:0] wdata);
@@ -84,13 +95,26 @@ class lhn_apb_driver;
   function void sample();
     if (vif.irq === 1'b1 && !irq_q) irq_rises++;
     irq_q = vif.irq === 1'b1;
-    if (vif.rst_n !== 1'b1) return;
+    if (vif.rst_n !== 1'b1) begin
+      in_reset = 1'b1;
+      return;
+    end
+    if (in_reset) release_cycle = lhn_clock::now;
+    in_reset = 1'b0;
     if (cur != null && access_phase) begin
       if (vif.pready !== 1'b1) begin
         wait_states++;
-        if (wait_states > 1) lhn_log::error($sformatf("APB access to %03h waits more than one cycle", cur.addr));
+        if (wait_states > waits_due(cur)) begin
+          lhn_log::error($sformatf("APB access to %03h set up %0d cycles after reset waits %0d cycles, expected %0d",
+                                   cur.addr, cur.setup_cycle - release_cycle, wait_states, waits_due(cur)));
+        end
         return;
       end
+      if (wait_states < waits_due(cur)) begin
+        lhn_log::error($sformatf("APB access to %03h set up in the cycle after reset ended took no wait state",
+                                 cur.addr));
+      end
+      cur.waits      = wait_states;
       wait_states    = 0;
       cur.rdata      = vif.prdata;
       cur.slverr     = vif.pslverr === 1'b1;

@@ -165,6 +165,8 @@ class lhn_io_master;
   int                 line_writes[lhn_laddr_t];
   bit                 b_ready;
   bit                 r_ready;
+  bit                 hold_b;
+  bit                 hold_r;
   int                 serial;
   int                 n_writes;
   int                 n_reads;
@@ -173,6 +175,8 @@ class lhn_io_master;
   longint             done_writes;
   longint             done_reads;
   longint             slverrs;
+  int                 max_reads_open;
+  int                 max_writes_open;
 
   function new(virtual lhn_axi_if link, lhn_env_cfg env_cfg, lhn_ref_home home, longint unsigned seed);
     vif      = link;
@@ -198,6 +202,8 @@ class lhn_io_master;
     n_writes  = 0;
     n_reads   = 0;
     random_on = 1'b0;
+    hold_b    = 1'b0;
+    hold_r    = 1'b0;
   endfunction
 
   function void fail(string msg);
@@ -339,8 +345,8 @@ class lhn_io_master;
       vif.w.last = w_beat == int'(w_q[0].len);
     end
 
-    b_ready     = rng.chance(int'(cfg.io_ready_pct));
-    r_ready     = rng.chance(int'(cfg.io_ready_pct));
+    b_ready     = rng.chance(int'(cfg.io_ready_pct)) && !hold_b;
+    r_ready     = rng.chance(int'(cfg.io_ready_pct)) && !hold_r;
     vif.b_ready = b_ready;
     vif.r_ready = r_ready;
   endfunction
@@ -390,6 +396,40 @@ class lhn_io_master;
 
     if (vif.b_valid === 1'b1 && b_ready) on_b(vif.b);
     if (vif.r_valid === 1'b1 && r_ready) on_r(vif.r);
+    check_open();
+  endfunction
+
+  // Transactions taken by the port and not yet answered, by kind
+  function int reads_open();
+    int count;
+    count = 0;
+    foreach (reads_out[id]) count += reads_out[id].size();
+    return count;
+  endfunction
+
+  function int writes_open();
+    int count;
+    count = 0;
+    foreach (writes_out[id]) count += writes_out[id].size();
+    return count;
+  endfunction
+
+  // The port takes no read or write beyond its limit of each kind. The count
+  // is taken after this cycle's RLAST and B, so a transfer that frees a place
+  // in the same cycle is not counted against it.
+  function void check_open();
+    int reads;
+    int writes;
+    reads  = reads_open();
+    writes = writes_open();
+    if (reads > IO_READS_MAX && reads > max_reads_open) begin
+      fail($sformatf("%0d read transactions outstanding, above %0d", reads, IO_READS_MAX));
+    end
+    if (writes > IO_WRITES_MAX && writes > max_writes_open) begin
+      fail($sformatf("%0d write transactions outstanding, above %0d", writes, IO_WRITES_MAX));
+    end
+    if (reads > max_reads_open) max_reads_open = reads;
+    if (writes > max_writes_open) max_writes_open = writes;
   endfunction
 
   function void on_b(lhn_axi_b_t b);
@@ -401,7 +441,7 @@ class lhn_io_master;
       return;
     end
     w = writes_out[int'(b.id)].pop_front();
-    if (w_q.size() > 0 && w_q[0] == w) fail($sformatf("B for %0s before all its W beats", w.str()));
+    foreach (w_q[k]) if (w_q[k] == w) fail($sformatf("B for %0s before all its W beats", w.str()));
     if (b.resp == AXI_RESP_EXOKAY || b.resp == AXI_RESP_DECERR) fail($sformatf("B response %0s", b.resp.name()));
     w.slverr     = b.resp == AXI_RESP_SLVERR;
     w.done       = 1'b1;
