@@ -455,6 +455,11 @@ package lhn_top_test_pkg;
         "io_read_dirty_owner":    io_read_dirty_owner();
         "perr_bad_snp_state_b":   perr_bad_snp_state_b();
         "perr_owner_no_data_b":   perr_owner_no_data_b();
+        "reg_address_map":        reg_address_map();
+        "rst_init_quiet":         rst_init_quiet(1'b0);
+        "rst_init_memory_quiet":  rst_init_quiet(1'b1);
+        "io_outstanding_limit":   io_outstanding_limit();
+        "reg_maint_status":       reg_maint_status();
         default: begin
           fail($sformatf("no test named %0s", test));
           $fatal(1, "unknown test");
@@ -3667,6 +3672,7 @@ package lhn_top_test_pkg;
     `include "lhn_top_tests_cover.svh"
     `include "lhn_top_tests_ras.svh"
     `include "lhn_top_tests_regs.svh"
+    `include "lhn_top_tests_ports.svh"
 
   endclass
 
