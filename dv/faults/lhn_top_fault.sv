@@ -92,13 +92,31 @@ module lhn_top
   lhn_dat_t    [NUM_REQ_PORTS-1:0] core_dat_out;
   lhn_axi_r_t                      core_io_r;
   lhn_axi_w_t  [   NUM_SLICES-1:0] core_mem_w;
+  logic        [   NUM_SLICES-1:0] core_mem_b_ready;
+  logic        [   NUM_SLICES-1:0] core_mem_r_ready;
+  logic                            core_io_ar_valid;
+  lhn_axi_ax_t                     core_io_ar;
+  logic                            core_io_ar_ready;
+  logic        [APB_ADDR_WIDTH-1:0] core_apb_paddr;
+  logic                            core_apb_pready;
+  logic        [APB_DATA_WIDTH-1:0] core_apb_prdata;
+  logic                            core_apb_pslverr;
 
   lhn_top_core u_core (
       .*,
-      .rn_hn_rsp(core_rsp_in),
-      .hn_rn_dat(core_dat_out),
-      .hn_io_r  (core_io_r),
-      .hn_mem_w (core_mem_w)
+      .rn_hn_rsp     (core_rsp_in),
+      .hn_rn_dat     (core_dat_out),
+      .hn_io_r       (core_io_r),
+      .hn_mem_w      (core_mem_w),
+      .hn_mem_b_ready(core_mem_b_ready),
+      .hn_mem_r_ready(core_mem_r_ready),
+      .io_hn_ar_valid(core_io_ar_valid),
+      .io_hn_ar      (core_io_ar),
+      .hn_io_ar_ready(core_io_ar_ready),
+      .apb_hn_paddr  (core_apb_paddr),
+      .hn_apb_pready (core_apb_pready),
+      .hn_apb_prdata (core_apb_prdata),
+      .hn_apb_pslverr(core_apb_pslverr)
   );
 
   // ===========================================================================
@@ -195,6 +213,148 @@ module lhn_top
         read_beat[int'(core_io_r.id)] = (read_beat.exists(int'(core_io_r.id)) ? read_beat[int'(core_io_r.id)] : 0) + 1;
       end
     end
+  end
+
+  // Memory ready during initialization. LHN_FAULT_READY_IN_INIT drives BREADY
+  // and RREADY of every memory master high for the first 64 cycles after
+  // rst_n rises, while the slices are still initializing.
+`ifdef LHN_FAULT_READY_IN_INIT
+  logic [6:0] cycles_out_of_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycles_out_of_reset <= '0;
+    else if (!cycles_out_of_reset[6]) cycles_out_of_reset <= cycles_out_of_reset + 7'd1;
+  end
+
+  assign hn_mem_b_ready = core_mem_b_ready | {NUM_SLICES{rst_n && !cycles_out_of_reset[6]}};
+  assign hn_mem_r_ready = core_mem_r_ready | {NUM_SLICES{rst_n && !cycles_out_of_reset[6]}};
+`else
+  assign hn_mem_b_ready = core_mem_b_ready;
+  assign hn_mem_r_ready = core_mem_r_ready;
+`endif
+
+  // I/O read addresses. LHN_FAULT_AR_EXTRA keeps ARREADY high for one cycle
+  // after the block drops it and holds the read taken then in a skid entry,
+  // so that the port takes one read more than the block holds.
+`ifdef LHN_FAULT_AR_EXTRA
+  logic        core_ar_ready_q;
+  logic        ar_skid_valid_q;
+  lhn_axi_ax_t ar_skid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_ar_ready_q <= 1'b0;
+      ar_skid_valid_q <= 1'b0;
+      ar_skid_q       <= '0;
+    end else begin
+      core_ar_ready_q <= core_io_ar_ready;
+      if (ar_skid_valid_q) begin
+        if (core_io_ar_ready) ar_skid_valid_q <= 1'b0;
+      end else if (io_hn_ar_valid && hn_io_ar_ready && !core_io_ar_ready) begin
+        ar_skid_valid_q <= 1'b1;
+        ar_skid_q       <= io_hn_ar;
+      end
+    end
+  end
+
+  assign core_io_ar_valid = ar_skid_valid_q || io_hn_ar_valid;
+  assign core_io_ar       = ar_skid_valid_q ? ar_skid_q : io_hn_ar;
+  assign hn_io_ar_ready   = !ar_skid_valid_q && (core_io_ar_ready || core_ar_ready_q);
+`else
+  assign core_io_ar_valid = io_hn_ar_valid;
+  assign core_io_ar       = io_hn_ar;
+  assign hn_io_ar_ready   = core_io_ar_ready;
+`endif
+
+  // APB address. LHN_FAULT_APB_ALIAS drops address bit 11, so that the upper
+  // half of the space aliases the registers.
+`ifdef LHN_FAULT_APB_ALIAS
+  assign core_apb_paddr = {1'b0, apb_hn_paddr[APB_ADDR_WIDTH-2:0]};
+`else
+  assign core_apb_paddr = apb_hn_paddr;
+`endif
+
+  // APB ready. LHN_FAULT_APB_WAIT takes the block's answer into a register
+  // and gives it one cycle later, which adds one wait state to every access.
+  logic [APB_DATA_WIDTH-1:0] apb_prdata;
+  logic                      apb_pslverr;
+
+`ifdef LHN_FAULT_APB_WAIT
+  logic                      apb_answer_q;
+  logic [APB_DATA_WIDTH-1:0] apb_prdata_q;
+  logic                      apb_pslverr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_answer_q  <= 1'b0;
+      apb_prdata_q  <= '0;
+      apb_pslverr_q <= 1'b0;
+    end else begin
+      apb_answer_q  <= apb_hn_psel && apb_hn_penable && core_apb_pready && !apb_answer_q;
+      apb_prdata_q  <= core_apb_prdata;
+      apb_pslverr_q <= core_apb_pslverr;
+    end
+  end
+
+  assign hn_apb_pready = apb_answer_q;
+  assign apb_prdata    = apb_prdata_q;
+  assign apb_pslverr   = apb_pslverr_q;
+`else
+  assign hn_apb_pready = core_apb_pready;
+  assign apb_prdata    = core_apb_prdata;
+  assign apb_pslverr   = core_apb_pslverr;
+`endif
+
+  // Maintenance status. LHN_FAULT_MAINT_REFUSED reads REFUSED as 0 and takes
+  // MAINT_LIM_HI writes without an error. LHN_FAULT_MAINT_SLOW shows every
+  // slice busy for 400 cycles after an accepted START, as a slow walk would.
+`ifdef LHN_FAULT_MAINT_SLOW
+  logic       apb_done;
+  logic [8:0] maint_hold;
+
+  assign apb_done = apb_hn_psel && apb_hn_penable && hn_apb_pready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) maint_hold <= '0;
+    else if (apb_done && apb_hn_pwrite && apb_hn_paddr == 12'h030 && apb_hn_pwdata[4] && !hn_apb_pslverr) begin
+      maint_hold <= 9'd400;
+    end else if (maint_hold != 0) begin
+      maint_hold <= maint_hold - 9'd1;
+    end
+  end
+`endif
+
+  // IRQ_ENABLE. LHN_FAULT_APB_FIELDS keeps bit 31 of the last IRQ_ENABLE
+  // write and reads it back, as a register that stores a field not listed.
+`ifdef LHN_FAULT_APB_FIELDS
+  logic enable_bit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) enable_bit_q <= 1'b0;
+    else if (apb_hn_psel && apb_hn_penable && hn_apb_pready && apb_hn_pwrite && apb_hn_paddr == 12'h014) begin
+      enable_bit_q <= apb_hn_pwdata[31];
+    end
+  end
+`endif
+
+  always_comb begin
+    hn_apb_prdata  = apb_prdata;
+    hn_apb_pslverr = apb_pslverr;
+`ifdef LHN_FAULT_APB_FIELDS
+    if (!apb_hn_pwrite && apb_hn_paddr == 12'h014) hn_apb_prdata[31] = enable_bit_q;
+`endif
+`ifdef LHN_FAULT_MAINT_REFUSED
+    if (!apb_hn_pwrite && apb_hn_paddr == 12'h034) hn_apb_prdata[2] = 1'b0;
+    if (apb_hn_pwrite && apb_hn_paddr == 12'h044) hn_apb_pslverr = 1'b0;
+`endif
+`ifdef LHN_FAULT_MAINT_SLOW
+    if (!apb_hn_pwrite && apb_hn_paddr == 12'h034 && maint_hold != 0) begin
+      hn_apb_prdata[0]    = 1'b1;
+      hn_apb_prdata[1]    = 1'b0;
+      hn_apb_prdata[7:4]  = 4'hF;
+      hn_apb_prdata[11:8] = 4'h0;
+    end
+`endif
   end
 
 endmodule

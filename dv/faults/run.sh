@@ -5,9 +5,11 @@
 # -----------------------------------------------------------------------------
 
 # Usage: dv/faults/run.sh FAULT "TEST..." [SIM]
-# FAULT is one of IO_STALE, SNP_STATE, POISON_LOST and STAND_IN_DATA. The
-# copy goes to build/faults/FAULT, where the block is renamed lhn_top_core and
-# wrapped by lhn_top_fault.sv. The bench's paths into the block and the
+# FAULT is one of IO_STALE, SNP_STATE, POISON_LOST, STAND_IN_DATA,
+# READY_IN_INIT, AR_EXTRA, APB_ALIAS, APB_WAIT, APB_FIELDS, MAINT_REFUSED and
+# MAINT_SLOW.
+# The copy goes to build/faults/FAULT, where the block is renamed lhn_top_core
+# and wrapped by lhn_top_fault.sv. The bench's paths into the block and the
 # cover bind are moved down one level to match. A test that fails there has
 # caught the fault.
 
@@ -20,7 +22,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 copy=$root/build/faults/$fault
 
 case $fault in
-  IO_STALE | SNP_STATE | POISON_LOST | STAND_IN_DATA) ;;
+  IO_STALE | SNP_STATE | POISON_LOST | STAND_IN_DATA | READY_IN_INIT | AR_EXTRA | APB_ALIAS | APB_WAIT | APB_FIELDS | MAINT_REFUSED | MAINT_SLOW) ;;
   *) echo "run.sh: unknown fault $fault"; exit 2 ;;
 esac
 
