@@ -16,9 +16,10 @@ Present state
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators on the RTL as
-shipped, and no test is marked ``known``. The three swept seeds that failed
-before (rand_io_mix_s1001, rand_reset_s1001 and rand_maint_s12) failed on two
-faults of the reference model, which are fixed (issue 16). The read data that
+shipped, except rst_init_memory_quiet, which is marked ``known`` (issue
+20). The three swept seeds that failed before (rand_io_mix_s1001,
+rand_reset_s1001 and rand_maint_s12) failed on two faults of the reference
+model, which are fixed (issue 16). The read data that
 rand_io_mix_s1001 once returned in the second simulator came from an I/O
 write fault that was fixed before the last release (Lisburn-HN Verification
 Plan, seed sweep). The design passes ``make lint``, ``make elab``, ``make
@@ -318,3 +319,33 @@ each.
        with the reference at 340.2 ps. Counted from the clock port instead,
        the tracker took 14,592 hold buffers after its clock tree and the
        pipeline missed WC setup by 1.2 ps at an output.
+   * - 19
+     - Some rules of the interface specification that show at the ports
+       still have no check
+     - Found by matching the rules of the Lisburn-HN Interface
+       Specification with the testbench's checks (Lisburn-HN Verification
+       Plan, rules given a check). The I/O port's rule that WLAST is not
+       checked and AWLEN sets the length (section 11.1) is never exercised,
+       because the I/O master always drives WLAST on the last beat. A
+       CRD_GRANT is checked only to name a port with a retried request of
+       its slice and class, not the oldest one (section 6.2), and the bound
+       of 2(k + 1) cycles is not measured. The saturation of ERR_COUNT and
+       PROTO_COUNT at 0xFFFF_FFFF (section 12.5) is never reached. Of the
+       reference model only the response, data and I/O paths were read for
+       the matching, so the rules of the requester links that it alone
+       checks were matched from its description in the verification plan.
+   * - 20
+     - The memory masters raise BREADY and RREADY two cycles before
+       INIT_STATUS reads 0xF
+     - rst_init_memory_quiet (seed 215) reads INIT_STATUS back to back
+       after two resets. After the first, reset ends at cycle 538, and
+       ``hn_mem_b_ready[0]`` and ``hn_mem_r_ready[0]`` are high at cycle
+       1053, where INIT_STATUS still reads 0x0. It reads 0xF at cycle 1055,
+       the I/O port's ready rises at 1055 and the credits at 1057. The
+       second reset shows the same two cycles. The Lisburn-HN Interface
+       Specification, section 13, keeps BREADY and RREADY low until every
+       slice has finished initialization, which INIT_STATUS shows (section
+       12.3). No write or read is open then, so no transfer is lost, but
+       either the memory masters leave initialization early or INIT_STATUS
+       is set late. Seen at the same cycles in both simulators on the RTL
+       as shipped (Verilator stops at the first).

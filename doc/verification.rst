@@ -60,10 +60,13 @@ The components of the top-level testbench are given in the following table.
    * - I/O master
      - AXI4 master that issues reads and writes of every burst type, size and
        length, with random IDs, strobes and ready. It checks per-ID read
-       order, B after the last line, and the response codes.
+       order, B after the last line, B after every W beat of its write, the
+       response codes, and at most 64 reads and 64 writes open at the port.
    * - APB driver
      - Register accesses, interrupt monitor, and a register model built from
-       the register map.
+       the register map. Every access set up after the registers have left
+       reset must complete without a wait state, and one set up in the cycle
+       after reset ends must take exactly one.
    * - Link checkers
      - Credit counts never exceeded, valid and ready rules, payload stable
        while stalled, beat order, field usage per opcode.
@@ -535,6 +538,25 @@ The register and RAS tests are given in the following table.
    * - reg_maint_before_init
      - START during initialization refused
      - passes in the second simulator
+   * - reg_address_map
+     - Every word of the 4 KB APB space read, and every unaligned address of
+       a register. Register offsets answer without an error, every other
+       address with PSLVERR and zero data. Writes of 0x5A5A_5A5A to every
+       unmapped and unaligned address must be refused and leave every
+       register as read before. All ones written to each RW register then
+       read back in its listed fields only.
+     - passes in both simulators, not yet in a CI run
+   * - reg_maint_status
+     - MAINT_STATUS read back to back through FLUSH, CLEAN of one 4 KB page,
+       CLEAN_INV of one line and CLEAN of an empty range on an idle block.
+       START clears DONE, SLICE_DONE and PROGRESS, PROGRESS ends at 4,096,
+       256, 4 and 0, and MAINT_DONE is set in ERR_STATUS. Each slice
+       finishes FLUSH in 3,584 to 3,684 cycles and the page in 160 to 260,
+       and the line's own slice in 10 to 110. During FLUSH, START and every
+       maintenance register are written, each write must be refused and
+       leave its register unchanged, REFUSED must be set, and the next
+       accepted START must clear it.
+     - passes in both simulators, not yet in a CI run
 
 Each error class is provoked by its own test, which reads ERR_STATUS,
 IRQ_STATUS, ``hn_irq``, ERR_COUNT and the capture block over APB, checks
@@ -633,9 +655,14 @@ The I/O port tests are given in the following table.
        order, B after the last line
      - passes
    * - io_outstanding
-     - 64 read and 64 write transactions, 64 lines in flight, ready low
-       beyond
+     - 64 read and 64 write transactions, 64 lines in flight. The I/O
+       master's count of open transactions checks ready low beyond 64.
      - passes
+   * - io_outstanding_limit
+     - With R held, 65 one-line reads are offered, and the port must take
+       exactly 64. The same for writes with B held. All complete once the
+       responses are let go.
+     - passes in both simulators, not yet in a CI run
    * - io_errors
      - SLVERR from memory errors and poisoned data, exclusive access
      - passes
@@ -693,9 +720,83 @@ The block has one reset. The reset tests are given in the following table.
    * - rst_first_cycle
      - An APB access in the first cycle after each reset ends, completed
        with one wait state and correct data, I/O AW and AR valid held from
-       that cycle, and no credit or ready before initialization has
-       finished.
+       that cycle, INIT_STATUS 0xF and credits within 600 cycles
      - passes
+   * - rst_init_quiet
+     - INIT_STATUS read back to back after each of two resets, with an I/O
+       read and write waiting. No credit and no I/O ready in or before a
+       cycle whose read finds a slice initializing. INIT_STATUS reads 0xF
+       within 602 cycles of the end of reset (600 and the read's own two),
+       and the credits of all 48 links start in one cycle, within 20 cycles
+       after it.
+     - passes in both simulators, not yet in a CI run
+   * - rst_init_memory_quiet
+     - The same reads, with no memory valid, BREADY or RREADY in or before a
+       cycle whose read finds a slice initializing
+     - fails, known issue 20
+
+Rules given a check
+-------------------
+
+Each normative rule of the Lisburn-HN Interface Specification that shows at
+the block's ports was matched with the check of the testbench that would
+catch its break, from the specification, the testbench and the top's port
+list. The rules that had no such check, and the check now given to each, are
+given in the following table. Three rows of the tables above had named such
+a check before the code made it: zero wait states in reg_reset_access, ready
+low beyond 64 in io_outstanding and no ready before initialization in
+rst_first_cycle. The rules still without a check are listed in the known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 56 32
+
+   * - Section
+     - Rule
+     - Check
+   * - 12.1
+     - An access set up after the registers have left reset takes no wait
+       state, and one set up in the cycle after reset ends takes exactly one
+     - APB driver, in every test
+   * - 12.1, 12.2
+     - PSLVERR and zero read data at every address that is not a register
+       offset, unaligned addresses included, and a refused access changes
+       no register
+     - reg_address_map
+   * - 12.2
+     - Fields that are not listed read as zero and ignore writes, in the RW
+       registers after a write of all ones
+     - reg_address_map
+   * - 12.1, 12.7
+     - Writes of MAINT_CTRL, MAINT_BASE_HI, MAINT_LIM_LO and MAINT_LIM_HI
+       refused while BUSY is 1, and REFUSED set by a refused START and
+       cleared by the next accepted one
+     - reg_maint_status
+   * - 12.7
+     - START clears DONE, SLICE_DONE and PROGRESS, PROGRESS ends at four
+       times the groups walked, and MAINT_DONE is set with DONE
+     - reg_maint_status
+   * - 12.7
+     - An idle walk of G groups ends C x G to C x G + 100 cycles after
+       START, and a range of one line walks one group in its own slice
+     - reg_maint_status
+   * - 4.1, 11.3, 13
+     - No credit and no I/O ready until every slice has initialized,
+       INIT_STATUS 0xF within 600 cycles of the end of reset, and the
+       credits of all links starting together within 20 cycles after it
+     - rst_init_quiet
+   * - 13
+     - No memory valid, BREADY or RREADY until every slice has initialized
+     - rst_init_memory_quiet
+   * - 11.1
+     - At most 64 read and 64 write transactions open at the I/O port, and
+       64 of each taken when the responses are held
+     - I/O master in every test, io_outstanding_limit
+   * - 11.3
+     - A B response only after every W beat of its write. The check looked
+       at the oldest write waiting for W beats only.
+     - I/O master, in every test
 
 ============
 Random tests
@@ -1671,8 +1772,9 @@ Port faults
 -----------
 
 Tests whose case no one-line mutant of a unit reaches are also run on a copy
-with a fault at the block's ports. ``dv/faults/run.sh FAULT TESTS SIM``
-copies the tree to ``build/faults/FAULT``, renames the block there and wraps
+with a fault at the block's ports. The faults from READY_IN_INIT on are drawn
+from the port names alone, for the rules given a check.
+``dv/faults/run.sh FAULT TESTS SIM`` copies the tree to ``build/faults/FAULT``, renames the block there and wraps
 it in ``dv/faults/lhn_top_fault.sv`` with the chosen fault. The bench's
 paths into the block and the cover bind are moved one level down in the
 copy, and the tests themselves are unchanged. These runs are not part of
@@ -1703,6 +1805,41 @@ CI. The faults and their results are given in the following table.
    * - STAND_IN_DATA
      - Bit 0 is set in every all-zero memory write beat
      - perr_owner_no_data_b fails on the C2 line read back from memory
+   * - READY_IN_INIT
+     - BREADY and RREADY of every memory master are high for the first 64
+       cycles after ``rst_n`` rises
+     - rst_init_memory_quiet fails with BREADY and RREADY high at cycle
+       539, one cycle after reset ended, where the RTL as shipped fails it
+       at cycle 1053 (known issue 20)
+   * - AR_EXTRA
+     - ARREADY stays high for one cycle after the block drops it, and the
+       read taken then waits in a skid entry, so the port takes one read
+       more than the block holds
+     - io_outstanding_limit fails on the I/O master's count of 65 reads
+       open and on the test's own count
+   * - APB_ALIAS
+     - ``apb_hn_paddr[11]`` is cleared before the block sees it
+     - reg_address_map fails on every read from 0x800 up, answered without
+       PSLVERR and with the data of the register 0x800 below
+   * - APB_WAIT
+     - The block's APB answer is registered and given one cycle later
+     - reg_reset_access fails on the APB driver's check of every access,
+       each with one wait state where none is allowed. The bound of one
+       wait state in the APB interface does not fire.
+   * - APB_FIELDS
+     - Bit 31 of the last IRQ_ENABLE write is kept and read back
+     - reg_address_map fails on IRQ_ENABLE read back as 0x8000_07FF after
+       the write of all ones
+   * - MAINT_REFUSED
+     - REFUSED reads 0, and MAINT_LIM_HI writes are answered without
+       PSLVERR
+     - reg_maint_status fails on the MAINT_LIM_HI write during FLUSH, on
+       REFUSED after the refused START and on REFUSED at the end
+   * - MAINT_SLOW
+     - MAINT_STATUS shows every slice busy for 400 cycles after an
+       accepted START
+     - reg_maint_status fails on the walk time of every slice for the page
+       (402 cycles, 160 to 260 allowed) and of the line's own slice
 
 Measured time
 -------------
