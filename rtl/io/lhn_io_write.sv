@@ -59,6 +59,7 @@ module lhn_io_write
   localparam int SlotWidth = $clog2(SLOTS);
   localparam int PointerWidth = TableWidth + 1;
   localparam int RingWidth = SlotWidth + 1;
+  localparam int SpaceWidth = $clog2(SLOTS + IO_MAX_WRAP_LINES + 1);
   localparam int RamDepth = SLOTS * BEATS_PER_LINE;
   localparam int LineStrbWidth = BE_WIDTH * BEATS_PER_LINE;
   localparam int DatDepth = 4;
@@ -105,7 +106,7 @@ module lhn_io_write
   logic          [          SlotWidth-1:0] w_slot;
   logic          [IO_LINE_COUNT_WIDTH-1:0] w_index;
   logic                                    w_new_line;
-  logic          [          RingWidth-1:0] w_alloc_count;
+  logic          [         SpaceWidth-1:0] w_alloc_count;
   logic                                    w_space;
   logic                                    w_take;
   logic                                    w_last;
@@ -120,6 +121,7 @@ module lhn_io_write
   logic          [          RingWidth-1:0] issue_q;
   logic          [          RingWidth-1:0] tail_q;
   logic          [          RingWidth-1:0] used;
+  logic          [         SpaceWidth-1:0] used_space;
   logic          [    LINE_ADDR_WIDTH-1:0] slot_line_q       [     SLOTS];
   logic          [         TableWidth-1:0] slot_txn_q        [     SLOTS];
   logic          [      LineStrbWidth-1:0] slot_strb_q       [     SLOTS];
@@ -259,11 +261,14 @@ module lhn_io_write
                     && (!w_started_q
                         || ((w_burst.burst == AXI_BURST_INCR)
                             && (w_addr_q[PA_WIDTH-1:LINE_OFFSET_WIDTH] != w_line_q)));
+  // The room check adds at a width that holds a full ring and the longest
+  // wrapping burst, which at 32 slots is the ring pointer's own width
   assign w_alloc_count = !w_new_line ? '0
-                       : (w_burst.burst == AXI_BURST_INCR) ? RingWidth'(1)
-                       : RingWidth'(w_burst.lines);
+                       : (w_burst.burst == AXI_BURST_INCR) ? SpaceWidth'(1)
+                       : SpaceWidth'(w_burst.lines);
   assign used = head_q - tail_q;
-  assign w_space = (used + w_alloc_count) <= RingWidth'(SLOTS);
+  assign used_space = used;
+  assign w_space = (used_space + w_alloc_count) <= SpaceWidth'(SLOTS);
   assign hn_io_w_ready = init_done && w_valid && w_space;
   assign w_take = io_hn_w_valid && hn_io_w_ready;
 
@@ -295,7 +300,7 @@ module lhn_io_write
         writes_open_q <= aw_take ? writes_open_q + 1'b1 : writes_open_q - 1'b1;
       end
       if (w_take) begin
-        head_q <= head_q + w_alloc_count;
+        head_q <= head_q + w_alloc_count[RingWidth-1:0];
         if (w_last) begin
           w_ptr_q     <= w_ptr_q + 1'b1;
           w_started_q <= 1'b0;
@@ -324,7 +329,7 @@ module lhn_io_write
     w_alloc_mask = '0;
     w_ready_mask = '0;
     for (int offset = 0; offset < IO_MAX_WRAP_LINES; offset++) begin
-      if (w_take && (RingWidth'(offset) < w_alloc_count)) begin
+      if (w_take && (SpaceWidth'(offset) < w_alloc_count)) begin
         w_alloc_mask[head_q[SlotWidth-1:0]+SlotWidth'(offset)] = 1'b1;
       end
     end
