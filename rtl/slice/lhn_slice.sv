@@ -59,6 +59,7 @@ module lhn_slice
 
   // Configuration, status and error events
   input  lhn_slice_cfg_t                      cfg_slc_cfg,
+  input  logic                                cfg_slc_init_done,
   output lhn_slice_status_t                   slc_cfg_status,
   output lhn_ras_event_t [SLICE_EVT_SOURCES-1:0] slc_cfg_event
 );
@@ -512,7 +513,7 @@ module lhn_slice
     .clk                      (clk),
     .rst_n                    (rst_n),
     .strap_slice_id           (strap_slice_id),
-    .init_done                (pipe_init_done),
+    .init_done                (cfg_slc_init_done),
     .pipe_mem_rd_valid        (pipe_mem_rd_valid),
     .pipe_mem_rd              (pipe_mem_rd),
     .mem_pipe_wbb_avail       (mem_pipe_wbb_avail),

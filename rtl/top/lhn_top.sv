@@ -342,6 +342,7 @@ module lhn_top
         .mem_slc_r        (mem_hn_r[slice]),
         .slc_mem_r_ready  (hn_mem_r_ready[slice]),
         .cfg_slc_cfg      (cfg_slc_cfg[slice]),
+        .cfg_slc_init_done(cfg_port_init_done),
         .slc_cfg_status   (slc_cfg_status[slice]),
         .slc_cfg_event    (slc_cfg_event[slice])
     );
