@@ -733,7 +733,9 @@ The block has one reset. The reset tests are given in the following table.
    * - rst_init_memory_quiet
      - The same reads, with no memory valid, BREADY or RREADY in or before a
        cycle whose read finds a slice initializing
-     - fails, known issue 20
+     - passes in both simulators. It failed in both on the RTL of commit
+       6ceead5, whose memory masters took their own slice's flag and raised
+       BREADY and RREADY two cycles before INIT_STATUS read 0xF
 
 Rules given a check
 -------------------
@@ -2077,8 +2079,8 @@ CI. The faults and their results are given in the following table.
      - BREADY and RREADY of every memory master are high for the first 64
        cycles after ``rst_n`` rises
      - rst_init_memory_quiet fails with BREADY and RREADY high at cycle
-       539, one cycle after reset ended, where the RTL as shipped fails it
-       at cycle 1053 (known issue 20)
+       539, one cycle after reset ended. The RTL of commit 6ceead5 failed
+       it at cycle 1053, two cycles early, and the RTL as shipped passes it
    * - AR_EXTRA
      - ARREADY stays high for one cycle after the block drops it, and the
        read taken then waits in a skid entry, so the port takes one read
