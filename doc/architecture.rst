@@ -601,9 +601,9 @@ reset carry explicit enables. After reset each slice writes every SF, SLC
 tag and pseudo-LRU set invalid, the four banks in parallel, in 512 cycles
 (2,048 SF sets over four banks). Until every slice has finished, the ports
 return no credit, the I/O port holds its ready outputs low and the memory
-masters are idle with BREADY and RREADY low. All of them take one flag, set
-by the configuration block once every slice has finished, which also sets
-INIT_STATUS. The configuration block leaves reset through the same
+masters are idle with BREADY and RREADY low. All of them take one flag,
+which the configuration block sets in the cycle after its INIT_STATUS bits
+show every slice finished. The configuration block leaves reset through the same
 synchronizer two edges after ``rst_n`` rises, in time for an APB access
 whose setup phase starts in the first cycle after reset.
 
