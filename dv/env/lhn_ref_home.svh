@@ -56,6 +56,13 @@ class lhn_ref_home;
   // Snoop answer errors found, in order
   lhn_snp_error snp_errors[$];
 
+  // Double-bit data injections armed, and the transactions and memory
+  // writes that may have read the data array, by slice: the cycle of each
+  // and the last SLC write of its line before it
+  lhn_inj_token inj_tokens[$];
+  longint       array_reads[NUM_SLICES][$];
+  longint       array_read_written[NUM_SLICES][$];
+
   // Counts
   int           serial;
   int           act_serial;
@@ -82,6 +89,9 @@ class lhn_ref_home;
     foreach (by_id[p, i]) by_id[p][i] = null;
     foreach (port_err_q[p]) port_err_q[p].delete();
     snp_errors.delete();
+    inj_tokens.delete();
+    foreach (array_reads[s]) array_reads[s].delete();
+    foreach (array_read_written[s]) array_read_written[s].delete();
     foreach (snoop_out[p]) snoop_out[p].delete();
     foreach (wait_ack[p]) wait_ack[p].delete();
     foreach (wait_wdata[p]) wait_wdata[p].delete();
@@ -148,13 +158,40 @@ class lhn_ref_home;
     int key;
     key = slc_key(rec.line);
     slc_filled[key][rec.line] = 1'b1;
+    rec.slc_written   = lhn_clock::now;
     rec.view.slc      = state;
     rec.view.slc_sure = !walk_covers(rec.line);
   endfunction
 
+  // A dropped copy takes the poison of its vanish words with it
   function void slc_drop(lhn_ref_line rec);
+    lhn_ref_value values[$];
     rec.view.slc      = SLC_ABSENT;
     rec.view.slc_sure = 1'b1;
+    if (!has_vanish(rec.home)) return;
+    foreach (rec.home[i]) values.push_back(vanished(rec.home[i]));
+    set_home(rec, values);
+  endfunction
+
+  function bit has_vanish(lhn_ref_value values[$]);
+    foreach (values[i]) if (values[i].vanish != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function lhn_ref_value vanished(lhn_ref_value value);
+    lhn_ref_value other;
+    other        = value.copy();
+    other.poison = value.poison & ~value.vanish;
+    other.vanish = '0;
+    return other;
+  endfunction
+
+  // A victim eviction or a walk may have dropped a clean copy unseen
+  function void drop_unseen(lhn_ref_line rec, ref lhn_ref_value values[$]);
+    int count;
+    if (slc_set_sure(rec.line) && rec.view.slc_sure && !walk_covers(rec.line)) return;
+    count = values.size();
+    for (int i = 0; i < count; i++) if (values[i].vanish != 0) add_unique(values, vanished(values[i]));
   endfunction
 
   // Maintenance walks lines unseen, so SLC presence in its range is unknown.
@@ -289,14 +326,19 @@ class lhn_ref_home;
     end
   endfunction
 
-  // Read data from home must be one of the line's values; the match narrows them
+  // Read data from home must be one of the line's values; the match narrows
+  // them. Poison that no value holds is taken from double-bit injections
+  // armed before the data left, and only on a read of the data array (a
+  // read_cycle of -1 is none).
   function bit match_home(lhn_ref_line rec, lhn_line_t data, bit [1:0] poison, bit allow_float,
-                          string what);
+                          string what, longint read_cycle = -1);
     lhn_ref_value all[$];
     lhn_ref_value keep[$];
     string        text;
     expanded(rec, allow_float, all);
+    drop_unseen(rec, all);
     foreach (all[i]) if (all[i].matches_line(data, poison)) keep.push_back(all[i]);
+    if (keep.size() == 0 && read_cycle >= 0) injected_match(rec, all, data, poison, read_cycle, what, keep);
     if (keep.size() == 0) begin
       text = "";
       foreach (all[i]) if (i < 4) text = {text, " ", all[i].str()};
@@ -306,6 +348,147 @@ class lhn_ref_home;
     end
     set_home(rec, keep);
     return 1'b1;
+  endfunction
+
+  // Clean data from a private copy, which may hold the poison of an injected
+  // word whose SLC copy has been dropped since. A WB_CLEAN stores every word
+  // of its poisoned beats poisoned, as vanish words, because memory holds
+  // the line clean.
+  function bit match_copy(lhn_ref_line rec, lhn_line_t data, bit [1:0] poison, bit written, string what);
+    lhn_ref_value all[$];
+    lhn_ref_value keep[$];
+    lhn_ref_value stored[$];
+    if (!rec.injected) return match_home(rec, data, poison, 1'b0, what);
+    expanded(rec, 1'b0, all);
+    drop_unseen(rec, all);
+    foreach (all[i]) if (all[i].matches_line(data, poison)) keep.push_back(all[i]);
+    if (keep.size() == 0) foreach (all[i]) if (all[i].matches_copy(data, poison)) keep.push_back(all[i]);
+    if (keep.size() == 0) return match_home(rec, data, poison, 1'b0, what);
+    foreach (keep[i]) begin
+      lhn_ref_value value;
+      value = keep[i].copy();
+      for (int b = 0; b < BEATS_PER_LINE; b++) begin
+        bit [3:0] added;
+        added = ~value.poison[b*4+:4] & ~value.unknown[b*4+:4];
+        if (!written || !poison[b]) continue;
+        value.poison[b*4+:4] |= added;
+        value.vanish[b*4+:4] |= added;
+      end
+      add_unique(stored, value);
+    end
+    set_home(rec, stored);
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Data injections
+  // ---------------------------------------------------------------------------
+
+  function lhn_inj_token inj_arm(int slice);
+    lhn_inj_token token;
+    token       = new();
+    token.slice = slice;
+    token.armed = lhn_clock::now;
+    token.bound = 1'b0;
+    token.beat  = -1;
+    inj_tokens.push_back(token);
+    return token;
+  endfunction
+
+  function bit inj_fits(lhn_inj_token token, lhn_ref_line rec, longint read_cycle);
+    return token.slice == lhn_slice_of_line(rec.line) && !token.bound && inj_reaches(token.armed, rec.slc_written,
+                                                                                       read_cycle);
+  endfunction
+
+  function int inj_free(lhn_ref_line rec, longint read_cycle);
+    int count;
+    count = 0;
+    foreach (inj_tokens[i]) if (inj_fits(inj_tokens[i], rec, read_cycle)) count++;
+    return count;
+  endfunction
+
+  function int inj_bound();
+    int count;
+    count = 0;
+    foreach (inj_tokens[i]) if (inj_tokens[i].bound) count++;
+    return count;
+  endfunction
+
+  // The oldest free injection of the slice takes the beat
+  function void inj_bind(lhn_ref_line rec, int beat, longint read_cycle);
+    foreach (inj_tokens[i]) begin
+      lhn_inj_token token;
+      token = inj_tokens[i];
+      if (!inj_fits(token, rec, read_cycle)) continue;
+      token.bound  = 1'b1;
+      token.line   = rec.line;
+      token.beat   = beat;
+      token.seen   = read_cycle;
+      rec.injected = 1'b1;
+      lhn_log::info(1, $sformatf("line %0s beat %0d shows the injection armed in slice %0d at cycle %0d",
+                                 lhn_addr_str(rec.line), beat, token.slice, token.armed));
+      return;
+    end
+  endfunction
+
+  // A beat poisoned where no value holds poison takes one free injection of
+  // the line's slice, which corrupts exactly one word. The fewest beats that
+  // explain the read are taken. Each word of such a beat stays a candidate,
+  // because the specification does not say which words a beat write writes.
+  function void injected_match(lhn_ref_line rec, ref lhn_ref_value all[$], input lhn_line_t data,
+                               input bit [1:0] poison, input longint read_cycle, input string what,
+                               ref lhn_ref_value keep[$]);
+    int       free;
+    int       best;
+    bit [1:0] best_fresh;
+    free = inj_free(rec, read_cycle);
+    best = BEATS_PER_LINE + 1;
+    best_fresh = '0;
+    foreach (all[i]) begin
+      bit [1:0]     fresh;
+      lhn_ref_value probe;
+      lhn_ref_value variants[$];
+      for (int b = 0; b < BEATS_PER_LINE; b++) begin
+        fresh[b] = poison[b] && all[i].unknown[b*4+:4] == 0 && all[i].poison[b*4+:4] == 0;
+      end
+      if (fresh == 0 || $countones(fresh) > free || $countones(fresh) > best) continue;
+      probe = all[i].copy();
+      for (int b = 0; b < BEATS_PER_LINE; b++) if (fresh[b]) probe.poison[b*4] = 1'b1;
+      if (!probe.matches_line(data, poison)) continue;
+      if ($countones(fresh) < best) begin
+        keep.delete();
+        best       = $countones(fresh);
+        best_fresh = fresh;
+      end
+      variants.push_back(all[i].copy());
+      for (int b = 0; b < BEATS_PER_LINE; b++) begin
+        int count;
+        if (!fresh[b]) continue;
+        count = variants.size();
+        for (int v = 0; v < count; v++) begin
+          for (int w = b * 4; w < b * 4 + 4; w++) begin
+            lhn_ref_value value;
+            value           = variants[v].copy();
+            value.poison[w] = 1'b1;
+            value.vanish[w] = 1'b1;
+            variants.push_back(value);
+          end
+        end
+        variants = variants[count:$];
+      end
+      foreach (variants[v]) add_unique(keep, variants[v]);
+    end
+    if (keep.size() == 0) begin
+      fail($sformatf("%0s: line %0s beat poison %02b, which no value holds and no free double-bit injection of slice %0d explains (%0d free after the line's last SLC write at cycle %0d)",
+                     what, lhn_addr_str(rec.line), poison, lhn_slice_of_line(rec.line), free, rec.slc_written));
+      return;
+    end
+    for (int b = 0; b < BEATS_PER_LINE; b++) if (best_fresh[b]) inj_bind(rec, b, read_cycle);
+  endfunction
+
+  function void note_array_read(lhn_laddr_t line);
+    array_reads[lhn_slice_of_line(line)].push_back(lhn_clock::now);
+    array_read_written[lhn_slice_of_line(line)].push_back(get_line(line).slc_written);
   endfunction
 
   function lhn_ref_value value_of(lhn_line_t data, bit [1:0] beat_poison);
@@ -903,6 +1086,7 @@ class lhn_ref_home;
     bit [7:0]     words;
     if (io_base_line.exists(htid) && io_base_line[htid] == line) begin
       bit [63:0] be;
+      get_line(line).slc_written = lhn_clock::now;
       be = io_base_be[htid];
       io_base_line.delete(htid);
       io_base_be.delete(htid);
@@ -914,6 +1098,7 @@ class lhn_ref_home;
       t = live[i];
       if (!t.base_pending || t.htid != htid || t.line != line || t.final_seen) continue;
       t.base_pending = 1'b0;
+      get_line(line).slc_written = lhn_clock::now;
       if (!err) return;
       rec = get_line(line);
       if (t.op == OP_ATOMIC) begin
@@ -948,6 +1133,7 @@ class lhn_ref_home;
     lhn_ref_line rec;
     bit          found;
     rec   = get_line(line);
+    note_array_read(line);
     found = 1'b0;
     foreach (rec.written[i]) if (rec.written[i].matches_bytes(data, '1)) found = 1'b1;
     if (!found && check_mem_writes) begin
@@ -1780,6 +1966,7 @@ class lhn_ref_home;
     end
     a.closed = 1'b1;
     if (rec.act == a) rec.act = null;
+    note_array_read(a.line);
     if (w == null) return;
 
     // Evictions served first, and those of older stamps served after
@@ -1902,7 +2089,7 @@ class lhn_ref_home;
           OP_WB_DIRTY, OP_WB_CLEAN, OP_EVICT: begin
             if (t.ans == ANS_WR_GO) begin
               if (row == "E2" || row == "E2/E3") begin
-                void'(match_home(rec, t.wdata, t.wpoison, 1'b0, $sformatf("WB_CLEAN data of %0s", t.str())));
+                void'(match_copy(rec, t.wdata, t.wpoison, 1'b1, $sformatf("WB_CLEAN data of %0s", t.str())));
                 rec.view.remove(t.port);
                 slc_fill(rec, SLC_CLEAN);
               end else begin
@@ -1992,7 +2179,8 @@ class lhn_ref_home;
           fail($sformatf("%0s: data returned with the line in no SLC way and no memory read", t.str()));
         end
         void'(match_home(rec, t.rdata, t.rpoison, rec.view.sf == SF_I,
-                         $sformatf("row %0s data of %0s", row, t.str())));
+                         $sformatf("row %0s data of %0s", row, t.str()),
+                         (!mem_seen && !rec.view.slc_absent_sure()) ? t.first_beat_cycle : -1));
         if (row == "R1") begin
           rec.view.make_unique(t.port, HV_EM);
         end else if (row == "R2") begin
@@ -2020,7 +2208,7 @@ class lhn_ref_home;
           // The holder was clean, so its copy is the home value
           rec.view.sf    = SF_S;
           rec.view.hv[u] = HV_S;
-          void'(match_home(rec, t.rdata, t.rpoison, 1'b0, $sformatf("row R4 clean forward to %0s", t.str())));
+          void'(match_copy(rec, t.rdata, t.rpoison, 1'b0, $sformatf("row R4 clean forward to %0s", t.str())));
         end
         rec.view.pres[t.port] = 1'b1;
         rec.view.hv[t.port]   = HV_S;
@@ -2110,6 +2298,7 @@ class lhn_ref_home;
         words  = lhn_words_touched(word_mask);
         old    = lhn_atomic_read(bases[i].data, addr, t.req.atomic_size);
         result = bases[i].copy();
+        result.vanish = '0;
         result.data = lhn_atomic_write(bases[i].data, addr, t.req.atomic_size,
                                        lhn_atomic_result(t.req.atomic_op, t.req.atomic_size, old, t.operand));
         if ((bases[i].poison & words) != 0 || mem_err) t.exp_old_poison = 1'b1;
@@ -2133,6 +2322,7 @@ class lhn_ref_home;
         result.data    = full ? data : lhn_merge(bases[i].data, data, be);
         result.poison  = (bases[i].poison & ~whole) | wpoison_words;
         result.unknown = bases[i].unknown & ~whole;
+        result.vanish  = '0;
         if (wop != null && !result.has(wop.serial)) result.applied.push_back(wop.serial);
         add_unique(results, result);
       end

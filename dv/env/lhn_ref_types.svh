@@ -18,17 +18,21 @@ typedef enum int {
 // Line value
 // -----------------------------------------------------------------------------
 
-// One legal value of a line at home, with the I/O writes it already holds
+// One legal value of a line at home, with the I/O writes it already holds.
+// A vanish word is poisoned only in a clean SLC copy, so it reads clean from
+// memory once that copy is dropped.
 class lhn_ref_value;
   lhn_line_t data;
   bit [7:0]  poison;
   bit [7:0]  unknown;
+  bit [7:0]  vanish;
   int        applied[$];
 
   function new(lhn_line_t value = '0);
     data      = value;
     poison    = '0;
     unknown   = '0;
+    vanish    = '0;
   endfunction
 
   function lhn_ref_value copy();
@@ -36,6 +40,7 @@ class lhn_ref_value;
     other         = new(data);
     other.poison  = poison;
     other.unknown = unknown;
+    other.vanish  = vanish;
     other.applied = applied;
     return other;
   endfunction
@@ -46,7 +51,9 @@ class lhn_ref_value;
   endfunction
 
   function bit same(lhn_ref_value other);
-    if (data != other.data || poison != other.poison || unknown != other.unknown) return 1'b0;
+    if (data != other.data || poison != other.poison || unknown != other.unknown || vanish != other.vanish) begin
+      return 1'b0;
+    end
     if (applied.size() != other.applied.size()) return 1'b0;
     foreach (applied[i]) if (!other.has(applied[i])) return 1'b0;
     return 1'b1;
@@ -65,6 +72,20 @@ class lhn_ref_value;
     return 1'b1;
   endfunction
 
+  // A clean private copy may carry poison that home no longer holds, read
+  // from an injected word of an SLC copy dropped since
+  function bit matches_copy(lhn_line_t seen, bit [1:0] beat_poison);
+    for (int b = 0; b < BEATS_PER_LINE; b++) begin
+      if (unknown[b*4+:4] == 0 && !beat_poison[b] && |poison[b*4+:4]) return 1'b0;
+      for (int w = b * 4; w < b * 4 + 4; w++) begin
+        if (!poison[w] && !unknown[w] && !beat_poison[b] && seen[w*64+:64] != data[w*64+:64]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // Selected bytes, for I/O reads and memory writes
   function bit matches_bytes(lhn_line_t seen, bit [63:0] mask);
     bit [63:0] check;
@@ -73,7 +94,7 @@ class lhn_ref_value;
   endfunction
 
   function string str();
-    return $sformatf("%0s poison=%02h", lhn_line_str(data), poison);
+    return $sformatf("%0s poison=%02h unknown=%02h", lhn_line_str(data), poison, unknown);
   endfunction
 endclass
 
@@ -200,6 +221,7 @@ class lhn_io_wop;
     result.data   = lhn_merge(base.data, data, be);
     result.poison = base.poison & ~whole;
     result.unknown = base.unknown & ~whole;
+    result.vanish = '0;
     result.applied.push_back(serial);
     return result;
   endfunction
@@ -329,6 +351,31 @@ class lhn_ref_act;
 endclass
 
 // -----------------------------------------------------------------------------
+// Data injections
+// -----------------------------------------------------------------------------
+
+// An injection can reach a line only through a write of the line into the
+// SLC after the arming. The reference home takes such a write when the last
+// data beat or the base read from memory has arrived, which can come some
+// cycles before the data array write.
+localparam longint INJ_WRITE_SLACK = 500;
+
+function automatic bit inj_reaches(longint armed, longint slc_written, longint read_cycle);
+  return armed < read_cycle && slc_written >= armed - INJ_WRITE_SLACK;
+endfunction
+
+// One double-bit data injection armed in one slice, and the line whose read
+// first showed its poison
+class lhn_inj_token;
+  int         slice;
+  longint     armed;
+  bit         bound;
+  lhn_laddr_t line;
+  int         beat;
+  longint     seen;
+endclass
+
+// -----------------------------------------------------------------------------
 // Line record
 // -----------------------------------------------------------------------------
 
@@ -350,6 +397,11 @@ class lhn_ref_line;
   // Holders whose copies the SF lost to an uncorrectable entry
   bit [NUM_REQ_PORTS-1:0] untracked;
 
+  // A read of the line showed the poison of a double-bit data injection,
+  // and the last transaction that wrote the line into the SLC ended here
+  bit           injected;
+  longint       slc_written;
+
   function new(lhn_laddr_t line_addr, lhn_line_t data);
     lhn_ref_value initial_value;
     line          = line_addr;
@@ -359,5 +411,6 @@ class lhn_ref_line;
     past.push_back(initial_value.copy());
     past_cycle.push_back(0);
     written.push_back(initial_value.copy());
+    slc_written   = -1;
   endfunction
 endclass

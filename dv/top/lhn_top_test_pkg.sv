@@ -60,6 +60,10 @@ package lhn_top_test_pkg;
     int              next_index;
     lhn_tb_hsiao     codes[3];
 
+    // Cycles at which data injections were armed, single-bit and double-bit,
+    // by slice
+    longint          data_armed[2][NUM_SLICES][$];
+
     // Code data bits: SF state, presence, owner and tag; SLC tag valid, dirty
     // and tag; a data word with its poison bit
     function new(int unsigned test_seed);
@@ -485,68 +489,105 @@ package lhn_top_test_pkg;
       end
     endtask
 
-    // Memory read errors at a rate, and single-bit injections into a random
-    // array and slice mask every thousand cycles. A slice whose PENDING bit
-    // has cleared before the next arming made its injection. Every pass reads
-    // its SF and tag sets before it writes a way, and every entry written
-    // belongs to a line of the footprint, so once the readback has looked up
-    // every line, each SF or tag injection made has been read at least once.
-    // A data word can be overwritten whole without a read, so data injections
-    // get no such bound. No error arises without an injection, so every
-    // capture holds the syndrome of code data bit 0.
+    // Memory read errors at a rate, and an injection into a random slice mask
+    // every 500 cycles. The injections take the four kinds in a random order
+    // in each group of four: single-bit into the SF, the tags and the data
+    // array, and double-bit into the data array, the only array whose
+    // uncorrectable error needs no reset. A slice
+    // whose PENDING bit has cleared before the next arming made its
+    // injection. Every pass reads its SF and tag sets before it writes a way,
+    // and every entry written belongs to a line of the footprint, so once the
+    // readback has looked up every line, each SF or tag injection made has
+    // been read at least once. A data word can be overwritten whole or
+    // dropped with a clean copy without a read, so the data classes are
+    // bounded from below only by the double-bit injections whose poison the
+    // reference home saw, and from above by the reads of the data array that
+    // the transactions and memory writes of each slice can have made. No
+    // error arises without an injection, so every capture holds the
+    // syndrome of code data bits 0 and 1.
     task rand_errors();
       bit [31:0] status;
       bit [31:0] count;
       bit [31:0] value;
       bit [31:0] regs[4];
       longint    failed_reads;
+      longint    limit;
       int        injections;
       int        array;
+      int        kind;
+      int        order[4];
+      bit        double_bit;
       bit [3:0]  mask;
-      int        made[3];
-      bit [3:0]  armed[3];
-      lhn_err_class_e uncorrectable[3];
-      uncorrectable = '{ERR_SF_UNCORR, ERR_TAG_UNCORR, ERR_DATA_UNCORR};
+      int        made[4];
+      bit [3:0]  armed[4];
+      int        classes[4];
+      classes = '{int'(ERR_SF_CORR), int'(ERR_TAG_CORR), int'(ERR_DATA_CORR), int'(ERR_DATA_UNCORR)};
+      foreach (data_armed[d, s]) data_armed[d][s].delete();
       env.random_traffic(1'b1);
       injections = 0;
       foreach (made[k]) begin
         made[k]  = 0;
         armed[k] = '0;
       end
-      for (longint cycle = 0; cycle < longint'(cfg.run_cycles); cycle += 1000) begin
-        array = int'(rng.below(3));
-        mask  = 4'(rng.range(1, 15));
-        write_reg(REG_INJ_CTRL, 32'h1 | (32'(array) << 1) | (32'(mask) << 4));
+      for (longint cycle = 0; cycle < longint'(cfg.run_cycles); cycle += 500) begin
+        if (injections % 4 == 0) begin
+          order = '{0, 1, 2, 3};
+          for (int i = 3; i > 0; i--) begin
+            int j;
+            int held;
+            j        = int'(rng.below(i + 1));
+            held     = order[i];
+            order[i] = order[j];
+            order[j] = held;
+          end
+        end
+        kind       = order[injections % 4];
+        array      = (kind == 3) ? int'(ECC_DATA) : kind;
+        double_bit = kind == 3;
+        mask       = 4'(rng.range(1, 15));
+        if (array == int'(ECC_DATA)) begin
+          for (int s = 0; s < NUM_SLICES; s++) begin
+            if (!mask[s]) continue;
+            data_armed[double_bit][s].push_back(lhn_clock::now);
+            if (double_bit) void'(env.ref_home.inj_arm(s));
+          end
+        end
+        write_reg(REG_INJ_CTRL, 32'h1 | (32'(array) << 1) | (32'(double_bit) << 3) | (32'(mask) << 4));
         injections++;
-        armed[array] |= mask;
-        env.wait_cycles(1000);
+        armed[kind] |= mask;
+        env.wait_cycles(500);
         read_reg(REG_INJ_CTRL, value);
-        made[array] += $countones(mask & ~value[11:8]);
+        made[kind] += $countones(mask & ~value[11:8]);
       end
       write_reg(REG_INJ_CTRL, 32'h0);
       env.random_traffic(1'b0);
       env.quiesce();
       env.readback();
       read_reg(REG_ERR_STATUS, status);
-      check(!status[int'(ERR_SF_UNCORR)] && !status[int'(ERR_TAG_UNCORR)] && !status[int'(ERR_DATA_UNCORR)],
-            $sformatf("single-bit injections logged uncorrectable errors, ERR_STATUS %08h", status));
+      check(!status[int'(ERR_SF_UNCORR)] && !status[int'(ERR_TAG_UNCORR)],
+            $sformatf("single-bit SF and tag injections logged uncorrectable errors, ERR_STATUS %08h", status));
       failed_reads = 0;
       foreach (env.mem[s]) failed_reads += env.mem[s].read_errors;
       read_reg(err_count(int'(ERR_MEM_READ)), count);
       check(longint'(count) == failed_reads,
             $sformatf("ERR_COUNT[MEM_READ] is %0d after %0d failed memory reads", count, failed_reads));
-      foreach (uncorrectable[k]) begin
-        read_reg(err_count(int'(uncorrectable[k])), count);
-        check(count == 0, $sformatf("ERR_COUNT[%0s] is %0d after single-bit injections only", uncorrectable[k].name(),
-                                    count));
+      foreach (classes[k]) begin
+        if (k == 3) continue;
+        read_reg(err_count(classes[k] + 1), count);
+        if (k != int'(ECC_DATA)) begin
+          check(count == 0, $sformatf("ERR_COUNT[%0d] is %0d after single-bit injections only", classes[k] + 1,
+                                      count));
+        end
       end
       check(failed_reads == 0 || status[int'(ERR_MEM_READ)], "failed memory reads not logged in ERR_STATUS");
 
-      // Each corrected class against the injections into its array
-      for (int k = 0; k < 3; k++) begin
+      // Each class against the injections into its array
+      for (int k = 0; k < 4; k++) begin
         int     cls;
         longint addr;
-        cls = 2 * k;
+        bit     uncorrectable;
+        cls           = classes[k];
+        uncorrectable = k == 3;
         read_reg(err_count(cls), count);
         read_capture(cls, regs);
         $display("rand_errors: class %0d counted %0d events from %0d injections made into slices %04b", cls, count,
@@ -555,28 +596,71 @@ package lhn_top_test_pkg;
               $sformatf("class %0d: ERR_STATUS bit %0b, ERR_COUNT %0d and CAPTURE_INFO %08h disagree", cls,
                         status[cls], count, regs[3]));
         check(armed[k] != 0 || count == 0, $sformatf("class %0d counted %0d events with no injection armed", cls, count));
-        if (k != int'(ECC_DATA)) begin
+        if (k < int'(ECC_DATA)) begin
           check(count >= 32'(made[k]), $sformatf("class %0d counted %0d events after %0d injections were made", cls,
                                                   count, made[k]));
+        end else begin
+          limit = data_count_limit(uncorrectable);
+          $display("rand_errors: class %0d may count at most %0d events over %0d reads of the data array", cls, limit,
+                   array_read_total());
+          check(longint'(count) <= limit,
+                $sformatf("class %0d counted %0d events, more than the %0d that the data array reads allow", cls, count,
+                          limit));
+        end
+        if (uncorrectable) begin
+          $display("rand_errors: %0d lines read with the poison of a double-bit injection", env.ref_home.inj_bound());
+          check(count >= 32'(env.ref_home.inj_bound()),
+                $sformatf("class %0d counted %0d events after %0d reads showed injected poison", cls, count,
+                          env.ref_home.inj_bound()));
         end
         if (!regs[3][31]) continue;
 
-        // The first event: a footprint line of an armed slice, its set, a
-        // single-bit syndrome of the array's code
+        // The first event: a footprint line of an armed slice, its set, the
+        // syndrome of the array's code for the injected bits
         addr = longint'({regs[1][15:0], regs[0]});
         check(addr[5:0] == 0 && int'(slice_of(PA_WIDTH'(addr))) == int'(regs[2][17:16]) && armed[k][regs[2][17:16]],
               $sformatf("class %0d captured address %012h in slice %0d, which was not armed", cls, addr,
                         regs[2][17:16]));
         check(int'(regs[2][10:0]) == (k == int'(ECC_SF) ? int'(addr[16:6]) : int'(addr[15:6])),
               $sformatf("class %0d captured set %03h for address %012h", cls, regs[2][10:0], addr));
-        check(int'(regs[3][7:0]) == injected_syndrome(lhn_ecc_array_e'(k), 1'b0),
-              $sformatf("class %0d captured syndrome %02h, expected %02h of an injected single-bit error", cls,
-                        regs[3][7:0], injected_syndrome(lhn_ecc_array_e'(k), 1'b0)));
+        check(int'(regs[3][7:0]) == injected_syndrome(lhn_ecc_array_e'(k < 3 ? k : 2), uncorrectable),
+              $sformatf("class %0d captured syndrome %02h, expected %02h of an injected %0s error", cls,
+                        regs[3][7:0], injected_syndrome(lhn_ecc_array_e'(k < 3 ? k : 2), uncorrectable),
+                        uncorrectable ? "double-bit" : "single-bit"));
         check(in_footprint(lhn_laddr_t'(addr >> LINE_OFFSET_WIDTH)),
               $sformatf("class %0d captured address %012h outside the footprint", cls, addr));
       end
       $display("rand_errors: %0d injections armed, %0d failed memory reads", injections, failed_reads);
     endtask
+
+    // Each transaction or memory write reads at most one line of its slice's
+    // data array. No more words of it are in error than the injections of
+    // the kind armed in the slice before the read whose arming the line's
+    // last SLC write followed, nor more than the line's 8.
+    function longint data_count_limit(bit double_bit);
+      longint limit;
+      limit = 0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        foreach (env.ref_home.array_reads[s][r]) begin
+          int words;
+          words = 0;
+          foreach (data_armed[double_bit][s][k]) begin
+            if (inj_reaches(data_armed[double_bit][s][k], env.ref_home.array_read_written[s][r],
+                            env.ref_home.array_reads[s][r])) words++;
+          end
+          if (words > int'(WORDS_PER_LINE)) words = int'(WORDS_PER_LINE);
+          limit += longint'(words);
+        end
+      end
+      return limit;
+    endfunction
+
+    function longint array_read_total();
+      longint total;
+      total = 0;
+      for (int s = 0; s < NUM_SLICES; s++) total += longint'(env.ref_home.array_reads[s].size());
+      return total;
+    endfunction
 
     function bit in_footprint(lhn_laddr_t line);
       foreach (env.footprint[k]) if (env.footprint[k] == line) return 1'b1;
