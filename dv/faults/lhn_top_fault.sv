@@ -140,14 +140,77 @@ module lhn_top
 `endif
   end
 
+  // Line reads whose first beat was poisoned without resp_err, by port and
+  // txn_id
+  logic [NUM_TXN_IDS-1:0] first_beat_poisoned[NUM_REQ_PORTS];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_REQ_PORTS; p++) begin
+      if (hn_rn_dat_valid[p] && rn_hn_dat_ready[p] && core_dat_out[p].opcode == DAT_READ) begin
+        first_beat_poisoned[p][core_dat_out[p].txn_id] <= !core_dat_out[p].beat && core_dat_out[p].poison &&
+                                                         !core_dat_out[p].resp_err;
+      end
+    end
+  end
+
+  // Line and opcode of each request by port and txn_id, and the beats of
+  // each line that a read returned poisoned without resp_err
+  logic        [PA_WIDTH-1:0] request_addr  [NUM_REQ_PORTS][NUM_TXN_IDS];
+  lhn_opcode_e                request_opcode[NUM_REQ_PORTS][NUM_TXN_IDS];
+  logic        [         1:0] poisoned_beats[logic [PA_WIDTH-1:6]];
+  logic        [PA_WIDTH-1:0] read_addr     [NUM_REQ_PORTS];
+  logic                       line_read     [NUM_REQ_PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_REQ_PORTS; p++) begin
+      if (rn_hn_req_valid[p]) begin
+        request_addr[p][rn_hn_req[p].txn_id]   = rn_hn_req[p].addr;
+        request_opcode[p][rn_hn_req[p].txn_id] = rn_hn_req[p].opcode;
+      end
+      if (hn_rn_dat_valid[p] && rn_hn_dat_ready[p] && line_read[p] && core_dat_out[p].poison &&
+          !core_dat_out[p].resp_err) begin
+        if (!poisoned_beats.exists(read_addr[p][PA_WIDTH-1:6])) poisoned_beats[read_addr[p][PA_WIDTH-1:6]] = '0;
+        poisoned_beats[read_addr[p][PA_WIDTH-1:6]][core_dat_out[p].beat] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_REQ_PORTS; p++) begin
+      read_addr[p] = request_addr[p][core_dat_out[p].txn_id];
+      line_read[p] = core_dat_out[p].opcode == DAT_READ &&
+                     request_opcode[p][core_dat_out[p].txn_id] inside {OP_RD_SHARED, OP_RD_UNIQUE};
+    end
+  end
+
   // Requester data. LHN_FAULT_POISON_LOST clears the poison of every beat
   // that is not a failed read, as a home that drops the poison of stored
-  // stand-in data would send it.
+  // stand-in data would send it. LHN_FAULT_POISON_STRAY poisons the second
+  // beat of a line read whose first beat was poisoned without resp_err, as a
+  // home that spread the poison of one word in error over the line would.
+  // LHN_FAULT_POISON_STICKY poisons every later line read of a beat once
+  // returned poisoned without resp_err, as a home that kept a word's poison
+  // through a write of the whole word would.
   always_comb begin
     hn_rn_dat = core_dat_out;
 `ifdef LHN_FAULT_POISON_LOST
     for (int p = 0; p < NUM_REQ_PORTS; p++) begin
       if (!core_dat_out[p].resp_err) hn_rn_dat[p].poison = 1'b0;
+    end
+`endif
+`ifdef LHN_FAULT_POISON_STICKY
+    for (int p = 0; p < NUM_REQ_PORTS; p++) begin
+      if (line_read[p] && !core_dat_out[p].resp_err && poisoned_beats.exists(read_addr[p][PA_WIDTH-1:6])) begin
+        if (poisoned_beats[read_addr[p][PA_WIDTH-1:6]][core_dat_out[p].beat]) hn_rn_dat[p].poison = 1'b1;
+      end
+    end
+`endif
+`ifdef LHN_FAULT_POISON_STRAY
+    for (int p = 0; p < NUM_REQ_PORTS; p++) begin
+      if (core_dat_out[p].opcode == DAT_READ && core_dat_out[p].beat && !core_dat_out[p].resp_err &&
+          first_beat_poisoned[p][core_dat_out[p].txn_id] == 1'b1) begin
+        hn_rn_dat[p].poison = 1'b1;
+      end
     end
 `endif
   end

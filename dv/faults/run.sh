@@ -5,11 +5,11 @@
 # -----------------------------------------------------------------------------
 
 # Usage: dv/faults/run.sh FAULT "TEST..." [SIM]
-# FAULT is one of IO_STALE, SNP_STATE, POISON_LOST and STAND_IN_DATA. The
-# copy goes to build/faults/FAULT, where the block is renamed lhn_top_core and
-# wrapped by lhn_top_fault.sv. The bench's paths into the block and the
-# cover bind are moved down one level to match. A test that fails there has
-# caught the fault.
+# FAULT is one of IO_STALE, SNP_STATE, POISON_LOST, POISON_STRAY,
+# POISON_STICKY and STAND_IN_DATA. The copy goes to build/faults/FAULT, where
+# the block is renamed lhn_top_core and wrapped by lhn_top_fault.sv. The
+# bench's paths into the block and the cover bind are moved down one level to
+# match. A test that fails there has caught the fault.
 
 set -euo pipefail
 
@@ -20,7 +20,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 copy=$root/build/faults/$fault
 
 case $fault in
-  IO_STALE | SNP_STATE | POISON_LOST | STAND_IN_DATA) ;;
+  IO_STALE | SNP_STATE | POISON_LOST | POISON_STRAY | POISON_STICKY | STAND_IN_DATA) ;;
   *) echo "run.sh: unknown fault $fault"; exit 2 ;;
 esac
 
