@@ -169,18 +169,41 @@ each.
        of a capture is checked only against other fields. rand_errors
        bounds the counts of SF and tag injections from below only, because
        a corrected entry is counted on every pass that reads its set until
-       its way is written. It gives data injections no bound, because the
-       specification lets a corrupted word be overwritten whole, or dropped
-       with a clean victim, without a read. The injections made are taken
-       from PENDING before the next arming, so one made in the few cycles
-       between that read and the write is not counted. Double-bit
-       injections are made by the directed error tests only. Under random
-       traffic an SF or tag one is fatal and the specification requires a
-       reset after it. A data one has an outcome that the specification
-       fixes (the word is returned poisoned until it is written), but no
-       port shows which word of which line took it until it is read, so the
-       reference model would have to accept poison on any word of the
-       armed slices. That was not done.
+       its way is written. It bounds DATA_UNCORR from below by the double-bit
+       injections whose poison a read showed, and DATA_CORR not at all,
+       because a corrected word reads clean and the specification lets a
+       corrupted word be overwritten whole, or dropped with a clean victim,
+       without a read. Both data classes are bounded from above only by the
+       reads of the data array that the transactions and memory writes of
+       each slice can have made, each taken as one line with as many words in
+       error as the injections of the class armed in the slice since the line
+       was last written into the SLC. That bound is loose (67,013 to 81,928
+       against DATA_UNCORR counts of 37 to 46 on seeds 1000 to 1004 at 20,000
+       cycles of ``make sweep``), because no port shows which line took an
+       injection or how often the array read it. The injections made are
+       taken from PENDING before the next arming, so one made in the few
+       cycles between that read and the write is not counted, and one still
+       pending at that read stays free for the reference model. rand_errors
+       makes double-bit data injections under traffic. The reference model
+       accepts poison that no value of the line holds only on a line read
+       from the data array, one beat for each free injection of the line's
+       slice, and only on a line written into the SLC since the arming, with
+       500 cycles of slack because the model takes the write before the array
+       does. The word is then returned poisoned until it is written whole.
+       Where the specification leaves a choice free, every allowed outcome is
+       accepted: any line of the slice written since the arming (the order of
+       the array's writes is not seen at the ports), any word of the poisoned
+       beat (the specification does not say which words a beat write writes),
+       and the poison leaving with a clean SLC copy that a victim eviction or
+       a walk may have dropped unseen. A clean private copy that read an
+       injected word keeps its poison after home has dropped it, so the
+       WB_CLEAN data and clean forwards of such a line are not checked for
+       poison that home lacks. An injection into a beat that already holds
+       other poison is not seen, and stays free until that poison is written.
+       I/O reads and atomics accept no injected poison, and rand_errors makes
+       neither. SF and tag double-bit injections are made by the directed
+       error tests only, because under traffic they are fatal and the
+       specification requires a reset after them.
    * - 8
      - The register tests check some values of an injection loosely, where
        the specification leaves them free

@@ -725,12 +725,17 @@ flops started from random values. They are given in the following table.
        value at home left out.
      - passes
    * - rand_errors
-     - Memory errors and ECC injection under traffic. After a readback of
-       every line, each corrected class counts at least the SF or tag
-       injections made into its array, and its capture names an armed
-       slice, a line of the footprint with its set, and the syndrome of
-       code data bit 0. The MEM_READ count equals the failed memory reads,
-       and the uncorrectable classes count nothing.
+     - Memory errors and ECC injection under traffic, every 500 cycles, with
+       the four kinds in a random order in each group of four (single-bit
+       into the SF, the tags and the data array, double-bit into the data
+       array). After a readback of every line, SF_CORR and TAG_CORR count
+       at least the injections made into their arrays, and every capture
+       names a slice armed with its kind, a line of the footprint with its
+       set, and the syndrome of the injected bits. DATA_UNCORR counts at
+       least one event for each injection whose poison a read showed, and
+       DATA_CORR and DATA_UNCORR count no more than the reads of the data
+       array allow (below). The MEM_READ count equals the failed memory
+       reads, and SF_UNCORR and TAG_UNCORR count nothing.
      - passes
    * - rand_maint
      - Range and full maintenance under traffic
@@ -743,6 +748,76 @@ flops started from random values. They are given in the following table.
        350 to 400 cycles, so that the write table and the write-back buffer
        fill
      - passes in the second simulator
+
+Injected data errors under traffic
+----------------------------------
+
+No port shows which word of which line a data injection took, so the
+reference home keeps each double-bit data injection of rand_errors as a free
+injection of its slice from the cycle it is armed. A line read served from
+the data array (rows R1, R2, R5 and R6 with no memory read of the request)
+may show a poisoned beat that no value of the line holds only if a free
+injection of the line's slice was armed before the data left and the line
+was written into the SLC after that arming. The reference home takes such a
+write when the last data beat or the base read from memory has arrived,
+which can be before the data array is written, so a write up to 500 cycles
+before the arming is accepted. Each such beat takes one injection, because
+an injection corrupts exactly one word, and the fewest beats that explain
+the read are taken. Each of the four words of the beat is then kept as a
+candidate, because the interface specification names the lowest word
+written by a beat write but not which words a beat write writes. From then
+on the word is returned poisoned on every read until it is written whole,
+as any stored poison is. A write that does not cover it keeps it poisoned,
+and a write to memory leaves its value unknown, because memory takes the
+corrupted data bits without the poison.
+
+A clean SLC copy that is dropped takes the poison of its injected words
+with it, and memory then returns the words clean with their old values. The
+reference home drops that poison when it sees the copy leave (rows R5 and
+R6 and the maintenance rows), and keeps both outcomes where a victim
+eviction or a walk may have dropped the copy unseen. A clean private copy
+read from such a word keeps its poison after the SLC copy has gone, so a
+WB_CLEAN or a clean forward of a line whose injected poison was seen may
+carry poison that home no longer holds. A WB_CLEAN written into the SLC
+then stores every word of its poisoned beats poisoned, as a poisoned write
+beat does. I/O reads and the old value of an atomic take no injected poison,
+and rand_errors makes neither.
+
+The data classes are bounded from above by the reads of the data array.
+Every transaction of the reference home and every memory write is taken to
+read at most one line of its slice's array. No more words of that line are
+in error than the injections of the class armed in the slice before the
+read whose arming the line's last SLC write followed (with the same 500
+cycles), and never more than 8, and the sum over all such reads bounds
+DATA_CORR and DATA_UNCORR. An injection is taken as made when its PENDING
+bit has cleared before the next arming. One still pending then may have been
+made in the few cycles before that arming, so it stays free for the
+reference home as well.
+
+rand_errors was run with these checks on seeds 1000 to 1004 at 20,000
+cycles, with ``make sweep``, on the RTL of commit 6c78026, in Verilator and
+in the second simulator. All ten runs passed, and both simulators gave the
+counts of the double-bit injections given in the following table. The upper bound is loose, because every injection armed
+in a slice is counted against every read of every line of the slice written
+since its arming.
+
+====  ============  ====  ===========  ===========
+Seed  Injections    Seen  DATA_UNCORR  Upper bound
+      made                count
+====  ============  ====  ===========  ===========
+1000  23            19    37           68,879
+1001  25            22    39           76,231
+1002  24            23    45           81,928
+1003  22            19    37           72,234
+1004  23            22    46           67,013
+====  ============  ====  ===========  ===========
+
+After these changes rand_errors, err_data_corr, err_data_uncorr,
+err_poison_wr, err_mem_read, err_mem_read_one_beat_write,
+err_atomic_poisoned_operand, perr_owner_no_data, perr_owner_no_data_b,
+reg_inject, rand_coherence, rand_maint and dt_evictions passed in both
+simulators on their listed seeds and cycles. The other tests were not run
+again.
 
 Seed sweep
 ----------
@@ -1703,6 +1778,18 @@ CI. The faults and their results are given in the following table.
    * - STAND_IN_DATA
      - Bit 0 is set in every all-zero memory write beat
      - perr_owner_no_data_b fails on the C2 line read back from memory
+   * - POISON_STRAY
+     - The second beat of a line read is poisoned whenever its first beat
+       was poisoned without resp_err
+     - rand_errors fails on a row R1 read of a line whose first beat took a
+       double-bit injection, because two poisoned beats need two
+       injections and one was free in the slice
+   * - POISON_STICKY
+     - A beat of a line once read poisoned without resp_err is poisoned on
+       every later line read of that line
+     - rand_errors fails on row R1, R4, R5 and R6 reads of lines whose poison
+       had been written over or dropped since, in slices with no free
+       double-bit injection
 
 Measured time
 -------------
