@@ -111,7 +111,22 @@ each.
        50 s of CPU time each, most of it idle cycles of directed tests. The
        two tracker proofs added to ``make formal`` since, with the
        invariants of the chain harness, add about 65 s of process time to
-       the formal stage, from one run on a loaded machine.
+       the formal stage, from one run on a loaded machine. The five port
+       rule tests added since took about 65 s of CPU time in Verilator and
+       225 s in the second simulator, and rst_mid_traffic and
+       dr5_binv_full_sets now run half their cycles in the second simulator
+       (75 s and 92 s against 143 s and 125 s), after a Verilator run at the
+       shorter length reached every outcome row and cover point of the full
+       one. The tree as shipped was not timed on 2 cores. A later run on 2
+       cores, of a tree that also built the Verilator benches with clang
+       19, was stopped after 7,024 s in its test stage, at a load average of
+       10 to 38, so it gives no figure. Compiled one file after the other,
+       clang took 254 s of CPU time for the first 32 files of the top-level
+       bench against 348 s for gcc 14, and ran three tests 5 to 20 % faster,
+       but the full list was never run with it, so the build stays on gcc
+       14. Most of the top-level bench's C++ is the tracker entry, whose
+       index parameter has its code emitted once for each of the 64 entries
+       of each slice.
    * - 5
      - The formal proofs run at small sizes, and prove the tracker's line
        chains at 3 entries and the I/O write unit with increasing bursts only
