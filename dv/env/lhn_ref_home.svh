@@ -1671,15 +1671,15 @@ class lhn_ref_home;
     return 1'b0;
   endfunction
 
-  // A back-invalidation or maintenance transaction sends no answer that could
-  // decide between its outcomes. While one outcome is complete and another
-  // still waits for a snoop copy held back by its port's SNP ready, it stays
-  // open until that snoop arrives or the line's next transaction begins.
+  // A back-invalidation, maintenance transaction or I/O write sends no answer
+  // that could decide between its outcomes. While one outcome is complete and
+  // another still waits for a snoop copy held back by its port's SNP ready, it
+  // stays open until that snoop arrives or the line's next transaction begins.
   function void try_close(lhn_ref_act a);
     if (a == null || a.closed || !a.worlds_built) return;
     foreach (a.worlds[i]) begin
       if (complete(a, a.worlds[i])) begin
-        if (a.kind inside {AK_BINV, AK_MAINT} && snoop_may_follow(a, a.worlds[i])) return;
+        if (a.kind inside {AK_BINV, AK_MAINT, AK_IO_WRITE} && snoop_may_follow(a, a.worlds[i])) return;
         commit(a, a.worlds[i]);
         return;
       end
