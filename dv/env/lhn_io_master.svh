@@ -389,7 +389,10 @@ class lhn_io_master;
         for (int n = 0; n < b.beat_addr.size(); n++) begin
           lhn_laddr_t line;
           line = b.beat_line(n);
-          if (!b.rops.exists(line)) b.rops[line] = ref_home.io_read_line(b.serial, line);
+          if (!b.rops.exists(line)) begin
+            b.rops[line] = ref_home.io_read_line(b.serial, line);
+            if (lhn_trace::on(line)) lhn_trace::note(line, $sformatf("I/O read burst %0d AR taken", b.serial));
+          end
         end
       end
     end
