@@ -898,6 +898,15 @@ second simulator were not run. The sweep of 20 and 5 seeds per scenario has
 therefore not been met. No run failed, so no seed was added to the test
 list.
 
+A later sweep on the RTL of commit 6c78026 failed rand_io_mix in Verilator
+on seeds 1009 and 1015. Both seeds were run again with the test runner on
+the RTL of commit e1ae5fc. They fail in Verilator at cycles 1113 and 1028,
+as in the sweep, also with every start value zero or drawn from another
+seed, and pass in the second simulator at 20,000 cycles, where the
+testbench draws other I/O bursts from the same seed. Seed 1015 failed on a
+fault of the reference model and seed 1009 is not yet explained (Lisburn-HN
+Known Issues, issue 21). Both stay in the test list as known tests.
+
 An earlier sweep ran on the RTL of commit df00fcb (tree a2fe3ca), with four
 runs in parallel at a load average of 17 to 30, on seeds 1000 and 1001 in
 Verilator and seed 1000 in the second simulator. rand_io_mix and rand_reset
