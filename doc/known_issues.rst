@@ -367,12 +367,11 @@ each.
        as shipped (Verilator stops at the first).
    * - 21
      - rand_io_mix fails in Verilator on seeds 1009 and 1015 on two faults
-       of the reference model, whose fixes have not yet passed both
-       simulators
+       of the reference model, one of which is still open
      - Both seeds fail with the test runner on the RTL of commit e1ae5fc,
        as they did in the sweep of commit 6c78026, and pass in the second
        simulator, which draws other I/O bursts from the same seed. Seed
-       1015 fails at cycle 1028. The home sends SNP_INV with htid 0x90 for
+       1015 failed at cycle 1028. The home sends SNP_INV with htid 0x90 for
        an I/O write of line 0x62600 to port 12 at cycle 1026 and to port 0
        at cycle 1028, whose SNP ready held it back. The model closed the
        write at cycle 1027, on the outcome of row W2 with port 12 alone,
@@ -381,13 +380,15 @@ each.
        and an I/O write sends no answer that tells its outcomes apart
        (Lisburn-HN Interface Specification, sections 7 and 8). The model now
        keeps an I/O write open while another outcome waits for a snoop, as
-       it does for back-invalidations and maintenance. Seed 1009 fails at
-       cycle 1113, where an I/O read of line 0x7f900 returned 0xcb and 0xe6
-       on bytes 63 and 62. That is the value written from port 14 at cycle
-       976 with byte 62 of the open I/O write of burst 8 over it. The model
-       takes the home values of the read's time as recorded, without the
-       I/O writes that were still open then, although reads and writes of
-       one line are not ordered (sections 9 and 11.3). This is a fault of
-       the model if the read was accepted before cycle 1063, when a full
-       write from port 11 replaced the line, and stale read data from the
-       RTL otherwise. The read's AR cycle was not logged in the runs made.
+       it does for back-invalidations and maintenance, and seed 1015 then
+       passes in Verilator. Seed 1009 fails at cycle 1113, where an I/O
+       read of line 0x7f900 whose AR was taken at cycle 823 returned 0xcb
+       and 0xe6 on bytes 63 and 62. That is the value written from port 14
+       at cycle 976 with byte 62 of the I/O write of burst 8 over it, which
+       was still open and may land at any time before its B response
+       (sections 9 and 11.3). The line held that value until port 11's full
+       write at cycle 1063, inside the read. The model's legal values for
+       an I/O read (``io_read_bytes``) take the home values of the read's
+       time only as recorded, without the I/O writes that were open then,
+       so the fault is in the model. It is not yet fixed. The two tests
+       stay ``known`` until both pass in both simulators.

@@ -903,9 +903,11 @@ on seeds 1009 and 1015. Both seeds were run again with the test runner on
 the RTL of commit e1ae5fc. They fail in Verilator at cycles 1113 and 1028,
 as in the sweep, also with every start value zero or drawn from another
 seed, and pass in the second simulator at 20,000 cycles, where the
-testbench draws other I/O bursts from the same seed. Seed 1015 failed on a
-fault of the reference model and seed 1009 is not yet explained (Lisburn-HN
-Known Issues, issue 21). Both stay in the test list as known tests.
+testbench draws other I/O bursts from the same seed. Both failed on faults
+of the reference model (Lisburn-HN Known Issues, issue 21). With the fix of
+the first, seed 1015 passes in Verilator, and seed 1009 still fails at
+cycle 1113 on the second, which is not yet fixed. Both stay in the test
+list as known tests.
 
 An earlier sweep ran on the RTL of commit df00fcb (tree a2fe3ca), with four
 runs in parallel at a load average of 17 to 30, on seeds 1000 and 1001 in
