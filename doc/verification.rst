@@ -906,8 +906,10 @@ seed, and pass in the second simulator at 20,000 cycles, where the
 testbench draws other I/O bursts from the same seed. Both failed on faults
 of the reference model (Lisburn-HN Known Issues, issue 21). With the fix of
 the first, seed 1015 passes in Verilator, and seed 1009 still fails at
-cycle 1113 on the second, which is not yet fixed. Both stay in the test
-list as known tests.
+cycle 1113 on the second, which is not yet fixed. With that fix both seeds
+pass in the second simulator, and rand_io_mix, rand_io_mix_s1001,
+io_read_dirty_owner and rand_coherence pass in Verilator. Both seeds stay
+in the test list as known tests.
 
 An earlier sweep ran on the RTL of commit df00fcb (tree a2fe3ca), with four
 runs in parallel at a load average of 17 to 30, on seeds 1000 and 1001 in
