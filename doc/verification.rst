@@ -908,7 +908,7 @@ of the reference model (Lisburn-HN Known Issues, issue 21). With the fix of
 the first, seed 1015 passes in Verilator, and seed 1009 still fails at
 cycle 1113 on the second, which is not yet fixed. With that fix both seeds
 pass in the second simulator, and rand_io_mix, rand_io_mix_s1001,
-io_read_dirty_owner and rand_coherence pass in Verilator. Both seeds stay
+io_read_dirty_owner and rand_coherence pass in both simulators. Both seeds stay
 in the test list as known tests.
 
 An earlier sweep ran on the RTL of commit df00fcb (tree a2fe3ca), with four
