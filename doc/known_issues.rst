@@ -404,8 +404,8 @@ each.
        is set late. Seen at the same cycles in both simulators on the RTL
        as shipped (Verilator stops at the first).
    * - 21
-     - rand_io_mix fails in Verilator on seeds 1009 and 1015 on two faults
-       of the reference model, one of which is still open
+     - rand_io_mix fails in Verilator on seed 1009 on a fault of the
+       reference model, and failed on seed 1015 on another, now fixed
      - Both seeds fail with the test runner on the RTL of commit e1ae5fc,
        as they did in the sweep of commit 6c78026, and pass in the second
        simulator, which draws other I/O bursts from the same seed. Seed
@@ -428,5 +428,6 @@ each.
        write at cycle 1063, inside the read. The model's legal values for
        an I/O read (``io_read_bytes``) take the home values of the read's
        time only as recorded, without the I/O writes that were open then,
-       so the fault is in the model. It is not yet fixed. The two tests
-       stay ``known`` until both pass in both simulators.
+       so the fault is in the model. It is not yet fixed.
+       rand_io_mix_s1015 is a regular test, and rand_io_mix_s1009 stays
+       ``known`` until the model takes the open I/O writes.
