@@ -16,19 +16,19 @@ Present state
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators on the RTL as
-shipped, except rst_init_memory_quiet, which is marked ``known`` (issue
-20), and rand_io_mix_s1009 and rand_io_mix_s1015, which fail in Verilator
-and are marked ``known`` (issue 21). The three swept seeds that failed before (rand_io_mix_s1001,
-rand_reset_s1001 and rand_maint_s12) failed on two faults of the reference
-model, which are fixed (issue 16). The read data that
-rand_io_mix_s1001 once returned in the second simulator came from an I/O
-write fault that was fixed before the last release (Lisburn-HN Verification
-Plan, seed sweep). The design passes ``make lint``, ``make elab``, ``make
-formal`` and ``make mutants``, and ``make synth`` meets the clock on the full
-top. ``make pnr`` closes on ten of the eleven units and misses WC setup on the
-SLC data array (issue 3). The other items are unmet targets, steps of the
-release flow that have not been run or have not closed, and weaknesses found
-by reasoning or by the checks.
+shipped, except rand_io_mix_s1009, which fails in Verilator on a fault of
+the reference model and is marked ``known`` (issue 19). The swept seeds that
+failed before (rand_io_mix_s1001, rand_reset_s1001, rand_maint_s12 and
+rand_io_mix_s1015) failed on faults of the reference model, which are fixed
+(issues 15 and 19). The read data that rand_io_mix_s1001 once returned in the
+second simulator came from an I/O write fault that was fixed before the last
+release (Lisburn-HN Verification Plan, seed sweep). The design passes ``make
+lint``, ``make elab``, ``make formal`` and ``make mutants``, and ``make
+synth`` met the clock on the full top on the RTL before the last two RTL
+changes (issue 1). ``make pnr`` closes on ten of the eleven units, each in
+one run, and misses WC setup on the SLC data array (issue 2). The other
+items are unmet targets, steps of the release flow that have not been run
+or have not closed, and weaknesses found by reasoning or by the checks.
 
 ==========
 Known list
@@ -60,21 +60,6 @@ each.
        pipeline's init flag, and the range walk takes one cycle more before
        its first hold.
    * - 2
-     - The tracker's closing layout comes from a run resumed by hand at
-       detailed routing, not from one run of ``make pnr``
-     - ``make pnr TOP="lhn_pipe lhn_tracker"`` on the RTL of commit
-       2649ddb, with the port budgets counted from a register's clock pin,
-       left the tracker with 244 router violations near one crowded spot, and
-       extraction refused its shorts. The same flow, resumed by hand from its
-       global routing in the same work folder with ``route_again.tcl`` added,
-       repeated the 244 violations and cleared them in a second detailed
-       routing. That layout has every net routed, no router violation, 41.0 ps
-       of setup and 62.3 ps of hold slack at WC, and 381.8 ps and 7.9 ps at BC
-       (Lisburn-HN Physical Design, layout results). Its routed netlist was
-       proved equal to its RTL in 1,411 s. A fresh ``make pnr
-       TOP=lhn_tracker``, which now runs ``route_again.tcl`` by itself, was
-       not run.
-   * - 3
      - The SLC data array misses WC setup by 643 ps between its banks
      - ``lhn_slc_data``, laid out by ``make pnr TOP=lhn_slc_data`` on the
        RTL of commit 2649ddb with the fanout limit and the port budgets
@@ -91,7 +76,7 @@ each.
        is the second layout of the unit that misses. The other ten units
        close, each with a proof of its routed netlist (Lisburn-HN Physical
        Design, layout results).
-   * - 4
+   * - 3
      - ``.ci/run`` misses its 30-minute aim on 2 cores, and took 112
        minutes there, under CI's limit of 120 minutes with little room for
        the suite to grow
@@ -128,7 +113,7 @@ each.
        14. Most of the top-level bench's C++ is the tracker entry, whose
        index parameter has its code emitted once for each of the 64 entries
        of each slice.
-   * - 5
+   * - 4
      - The formal proofs run at small sizes, and prove the tracker's line
        chains at 3 entries and the I/O write unit with increasing bursts only
      - The I/O write job proves the same-AWID issue order, that a write
@@ -172,7 +157,7 @@ each.
        SF entries read keep the ownership rules, which it proves for every
        entry written. The issue job uses the low three set bits, and the walk
        inputs of its harness are left free.
-   * - 6
+   * - 5
      - Some RAS outcomes are checked by unit benches only
      - At the top level, err_two_sf_ways counts two SF ways in error in one
        read, perr_bad_snp_state and perr_bad_snp_state_b cover
@@ -186,7 +171,7 @@ each.
        CLEAN answer whose state was replaced by O as leaving the holder in
        O, which the specification implies but does not state for rows O3
        and C3.
-   * - 7
+   * - 6
      - The testbench checks some RAS fields for consistency only, where the
        specification leaves them free
      - The injected syndromes, the MEM_READ and POISON_WR event units and
@@ -236,7 +221,7 @@ each.
        neither. SF and tag double-bit injections are made by the directed
        error tests only, because under traffic they are fatal and the
        specification requires a reset after them.
-   * - 8
+   * - 7
      - The register tests check some values of an injection loosely, where
        the specification leaves them free
      - reg_inject counts at least one event for a single-bit injection and
@@ -244,14 +229,14 @@ each.
        counted by every pass that reads its set, the writer's own later
        passes included. It accepts either candidate reader in the SF and tag
        captures, because the specification does not say whether the
-       writer's own row makes a completion pass (issue 7), and leaves the
+       writer's own row makes a completion pass (issue 6), and leaves the
        SLC way of tag and data captures unchecked, because the way a line
        takes is free. After a double-bit SF or tag injection it runs one
        read of the lost line and then resets the block, as the
        specification requires. reg_irq checks ``hn_irq`` exactly one cycle
        after each register write, but after an event only within the 16
        cycles in which the event must be logged.
-   * - 9
+   * - 8
      - sf_free_claim_rows does not tell a way freed at lookup from one
        freed in the completion pass
      - A lookup never takes a way held by a transaction that has looked up,
@@ -263,7 +248,7 @@ each.
        writing their way invalid at lookup, because the row's own way lock
        keeps the way from being taken until the row retires. Found by
        running it on that table.
-   * - 10
+   * - 9
      - An SF way found uncorrectable by the completion pass of a forwarded
        read leaves the new holder untracked
      - Rows R3, R4, R7 and R9 and a failed forward write the holders' SF
@@ -273,11 +258,11 @@ each.
        the fatal class. Found by reasoning, not run. The completion passes
        of partial writes and atomics take their row from the state their
        lookup found, which pipe_sf_lost and err_sf_lost_completion check.
-   * - 11
+   * - 10
      - lat_forward meets its 8-cycle limit with no margin
      - The registered fabric outputs added one cycle. It measured 8 cycles
        port to port.
-   * - 12
+   * - 11
      - A slice whose tracker enters retry can stay in retry at about 0.4
        DAT out beats per cycle
      - In retry every request of the class costs a RETRY, a CRD_GRANT and
@@ -292,7 +277,7 @@ each.
        every seed run, but traffic that fills the tracker with memory reads
        or snoops can still enter retry and stay there. Found by counting in
        a copy of the testbench, and measured in bw_slc_hit only.
-   * - 13
+   * - 12
      - Some design review cases are seen at the ports only in part, and
        c_clean_not_held needs a requester that breaks obligation 7
      - dr9_wb_reorder sees repeated writes of its line and out-of-order B
@@ -309,14 +294,14 @@ each.
        snoops of the line would be answered without data.
        request_all_slices reaches c_request_all_slices under one timing of
        its sweep, which is found anew for each seed.
-   * - 14
+   * - 13
      - The message model runs of ``make model`` miss their 300 s limit on
        a loaded machine
      - At a load average of 36 to 48 on 8 cores, lhn_msg_cores took 976 s
        and the other message runs 155 to 686 s (protocol models document,
        section 4). Before the table rows were changed they took 26 to 151 s
        at a load average of 2 to 5. Not measured again at a low load.
-   * - 15
+   * - 14
      - The seed sweep has run 7 seeds per random scenario in Verilator and 4
        in the second simulator, of the 20 and 5 asked for
      - ``make sweep`` ran at 20,000 cycles per run, on the RTL of commit
@@ -328,7 +313,7 @@ each.
        machine a run took 77 to 1,626 s in Verilator and 128 to 2,308 s in
        the second simulator, so the other seeds did not fit in the time set
        for the sweep.
-   * - 16
+   * - 15
      - The reference model keeps one order of a line's waiting evictions
        where the outcomes seen cannot tell them apart
      - An eviction with no answer yet can be taken as served before a
@@ -343,7 +328,7 @@ each.
        rand_maint_s12 in Verilator, where a RETRY for an eviction taken as
        served was accepted with its holder left out, and a resent eviction
        was ranked as if it had no place in the order.
-   * - 17
+   * - 16
      - An I/O read is checked against a dirty copy's values only through
        the requester models' view of the copy
      - The reference keeps the spans in which a tracked copy held a line in
@@ -358,7 +343,7 @@ each.
        value at home is still accepted. The home serves no READ_ONCE of the
        line in those cycles, so only a home that broke the line's order
        could return it there unflagged. Found by reasoning, not run.
-   * - 18
+   * - 17
      - A unit's port budgets count from one of its own registers' clock
        pins, not from the full top's clock tree
      - ``port_reference.tcl`` counts every port delay of a unit from the
@@ -373,7 +358,7 @@ each.
        with the reference at 340.2 ps. Counted from the clock port instead,
        the tracker took 14,592 hold buffers after its clock tree and the
        pipeline missed WC setup by 1.2 ps at an output.
-   * - 19
+   * - 18
      - Some rules of the interface specification that show at the ports
        still have no check
      - Found by matching the rules of the Lisburn-HN Interface
@@ -388,22 +373,7 @@ each.
        reference model only the response, data and I/O paths were read for
        the matching, so the rules of the requester links that it alone
        checks were matched from its description in the verification plan.
-   * - 20
-     - The memory masters raise BREADY and RREADY two cycles before
-       INIT_STATUS reads 0xF
-     - rst_init_memory_quiet (seed 215) reads INIT_STATUS back to back
-       after two resets. After the first, reset ends at cycle 538, and
-       ``hn_mem_b_ready[0]`` and ``hn_mem_r_ready[0]`` are high at cycle
-       1053, where INIT_STATUS still reads 0x0. It reads 0xF at cycle 1055,
-       the I/O port's ready rises at 1055 and the credits at 1057. The
-       second reset shows the same two cycles. The Lisburn-HN Interface
-       Specification, section 13, keeps BREADY and RREADY low until every
-       slice has finished initialization, which INIT_STATUS shows (section
-       12.3). No write or read is open then, so no transfer is lost, but
-       either the memory masters leave initialization early or INIT_STATUS
-       is set late. Seen at the same cycles in both simulators on the RTL
-       as shipped (Verilator stops at the first).
-   * - 21
+   * - 19
      - rand_io_mix fails in Verilator on seed 1009 on a fault of the
        reference model, and failed on seed 1015 on another, now fixed
      - Both seeds fail with the test runner on the RTL of commit e1ae5fc,

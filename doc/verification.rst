@@ -981,7 +981,7 @@ the RTL of commit e1ae5fc. They fail in Verilator at cycles 1113 and 1028,
 as in the sweep, also with every start value zero or drawn from another
 seed, and pass in the second simulator at 20,000 cycles, where the
 testbench draws other I/O bursts from the same seed. Both failed on faults
-of the reference model (Lisburn-HN Known Issues, issue 21). With the fix of
+of the reference model (Lisburn-HN Known Issues, issue 19). With the fix of
 the first, seed 1015 passes in Verilator, and seed 1009 still fails at
 cycle 1113 on the second, which is not yet fixed. With that fix both seeds
 pass in the second simulator, and rand_io_mix, rand_io_mix_s1001,
