@@ -25,8 +25,8 @@ second simulator came from an I/O write fault that was fixed before the last
 release (Lisburn-HN Verification Plan, seed sweep). The design passes ``make
 lint``, ``make elab``, ``make formal`` and ``make mutants``, and ``make
 synth`` met the clock on the full top on the RTL before the last two RTL
-changes (issue 1). ``make pnr`` closes on ten of the eleven units, each in
-one run, and misses WC setup on the SLC data array (issue 2). The other
+changes (issue 1). ``make pnr`` closes on ten of the eleven units and
+misses WC setup on the SLC data array (issue 2). The other
 items are unmet targets, steps of the release flow that have not been run
 or have not closed, and weaknesses found by reasoning or by the checks.
 
