@@ -302,17 +302,16 @@ each.
        section 4). Before the table rows were changed they took 26 to 151 s
        at a load average of 2 to 5. Not measured again at a low load.
    * - 14
-     - The seed sweep has run 7 seeds per random scenario in Verilator and 4
-       in the second simulator, of the 20 and 5 asked for
-     - ``make sweep`` ran at 20,000 cycles per run, on the RTL of commit
-       2649ddb and on the RTL as shipped (Lisburn-HN Verification Plan, seed
-       sweep). Seeds 1000 to 1006 ran for every scenario in Verilator, and
-       seed 1007 for every scenario but rand_reset and rand_slow_writes.
-       Seeds 1000 to 1003 ran for every scenario in the second simulator,
-       and seed 1004 for four scenarios. All 158 runs passed. On a shared
-       machine a run took 77 to 1,626 s in Verilator and 128 to 2,308 s in
-       the second simulator, so the other seeds did not fit in the time set
-       for the sweep.
+     - The seed sweep ran on the RTL of earlier commits, not on the RTL as
+       shipped
+     - ``make sweep`` ran every random scenario on 20 seeds in Verilator and
+       5 in the second simulator at 20,000 cycles per run, on the RTL of
+       commits 2649ddb, 6ceead5 and 6c78026 (Lisburn-HN Verification Plan,
+       seed sweep). The RTL as shipped changes the built logic in one place
+       since: the memory masters take the initialization flag of all slices,
+       two cycles later than their own slice's. Its two other changes keep
+       the widths of the shipped sizes. The sweep was not run again on it,
+       and the top-level tests of ``make test`` are the runs made on it.
    * - 15
      - The reference model keeps one order of a line's waiting evictions
        where the outcomes seen cannot tell them apart

@@ -932,61 +932,55 @@ simulator. ``SIM=`` limits it to one simulator and ``LHN_JOBS`` sets the
 number of runs in parallel (2 by default). It prints one line per failing
 run and a closing count, and it is not part of CI.
 
-The sweep was run in two parts, each as two ``make sweep`` runs at once, one
-per simulator (``SIM=``), at 20,000 cycles per run and at a lowered priority
-on a machine shared with other work. The first part ran on the RTL of commit
-2649ddb from seed 1000, with three runs in parallel in Verilator and two in
-the second simulator, at a load average of 10 to 39 on 8 cores. The second
-part ran on the RTL as shipped (commit 6ceead5), which adds only size
-parameters whose defaults keep the build, from seed 1003 in Verilator and
-seed 1002 in the second simulator, with four and two runs in parallel. A
-Verilator run took 69 to 174 s of CPU time and 77 to 1,626 s of wall-clock
-time, and a run of the second simulator 103 to 396 s of CPU time and 128 to
-2,308 s of wall-clock time. Both parts were stopped at the time set for
-them, after the runs given in the following table. Every run that ended
-passed.
+The sweep was run in three parts, at 20,000 cycles per run and on a machine
+shared with other work. The first part ran on the RTL of commit 2649ddb from
+seed 1000, and the second on the RTL of commit 6ceead5, which adds only size
+parameters whose defaults keep the build. The third ran on the RTL of commit
+6c78026, whose design is that of commit 6ceead5, as several ``make sweep``
+runs at once over seed ranges (``LHN_SWEEP_FIRST_SEED``), with two or three
+runs in parallel each, at a load average of 6 to 37 on 8 cores. A Verilator
+run took 54 to 190 s of CPU time and up to 1,626 s of wall-clock time, and a
+run of the second simulator 103 to 396 s of CPU time and up to 2,308 s of
+wall-clock time. The runs are given in the following table.
 
-================  ==============================  =======  ======  ====  ======  ======
-Simulator         Scenarios                       RTL      Seed    Runs  Passed  Failed
-================  ==============================  =======  ======  ====  ======  ======
-Verilator         all 12                          2649ddb  1000    12    12      0
-Verilator         all 12                          2649ddb  1001    12    12      0
-Verilator         all 12                          2649ddb  1002    12    12      0
-Verilator         all 12                          6ceead5  1003    12    12      0
-Verilator         all 12                          6ceead5  1004    12    12      0
-Verilator         all 12                          6ceead5  1005    12    12      0
-Verilator         all 12                          6ceead5  1006    12    12      0
-Verilator         all but rand_reset and          6ceead5  1007    10    10      0
-                  rand_slow_writes
-Second simulator  all 12                          2649ddb  1000    12    12      0
-Second simulator  all 12                          2649ddb  1001    12    12      0
-Second simulator  all 12                          6ceead5  1002    12    12      0
-Second simulator  all 12                          6ceead5  1003    12    12      0
-Second simulator  rand_coherence, rand_large,     6ceead5  1004    4     4       0
-                  rand_one_line, rand_same_set
-================  ==============================  =======  ======  ====  ======  ======
+================  ==================  =========  ===========  ====  ======  ======
+Simulator         Scenarios           RTL        Seeds        Runs  Passed  Failed
+================  ==================  =========  ===========  ====  ======  ======
+Verilator         all 12              2649ddb    1000-1002    36    36      0
+Verilator         all 12              6ceead5    1003-1006    48    48      0
+Verilator         all 12              6c78026    1007-1019    156   154     2
+Second simulator  all 12              2649ddb    1000-1001    24    24      0
+Second simulator  all 12              6ceead5    1002-1003    24    24      0
+Second simulator  all 12              6ceead5    1004         12    12      0
+================  ==================  =========  ===========  ====  ======  ======
 
-Seed 1003 also ran in Verilator on the RTL of commit 2649ddb for the ten
-scenarios other than rand_reset and rand_slow_writes, and seed 1002 in the
-second simulator for rand_coherence and rand_one_line, and all 12 passed,
-so 158 runs passed in all. Seeds 1008
-to 1019 in Verilator and the other eight scenarios of seed 1004 in the
-second simulator were not run. The sweep of 20 and 5 seeds per scenario has
-therefore not been met. No run failed, so no seed was added to the test
-list.
+Of seed 1004 in the second simulator, four scenarios ran in the second part
+and eight in the third, on the tree of commit 6c78026. Ten scenarios of
+seed 1007 also ran in Verilator in the second part, and the twelve of seed
+1014 ran twice in the third, and every repeat passed. Every scenario has thus run on 20 seeds in Verilator and on 5 in the
+second simulator.
 
-A later sweep on the RTL of commit 6c78026 failed rand_io_mix in Verilator
-on seeds 1009 and 1015. Both seeds were run again with the test runner on
-the RTL of commit e1ae5fc. They fail in Verilator at cycles 1113 and 1028,
-as in the sweep, also with every start value zero or drawn from another
-seed, and pass in the second simulator at 20,000 cycles, where the
-testbench draws other I/O bursts from the same seed. Both failed on faults
-of the reference model (Lisburn-HN Known Issues, issue 19). With the fix of
-the first, seed 1015 passes in Verilator, and seed 1009 still fails at
-cycle 1113 on the second, which is not yet fixed. With that fix both seeds
-pass in the second simulator, and rand_io_mix, rand_io_mix_s1001,
-io_read_dirty_owner and rand_coherence pass in both simulators. Both seeds stay
-in the test list as known tests.
+The two failures were rand_io_mix on seeds 1009 and 1015 in Verilator. Both
+seeds were run again with the test runner on the RTL of commit e1ae5fc. They
+fail in Verilator at cycles 1113 and 1028, as in the sweep, also with every
+start value zero or drawn from another seed, and pass in the second
+simulator at 20,000 cycles, where the testbench draws other I/O bursts from
+the same seed. Both failed on faults of the reference model (Lisburn-HN
+Known Issues, issue 19). With the fix of the first, seed 1015 passes in
+both simulators and stays in the test list as rand_io_mix_s1015. Seed 1009
+still fails at cycle 1113 on the second fault, which is not yet fixed, and
+stays in the test list as the known test rand_io_mix_s1009. With the fix,
+rand_io_mix, rand_io_mix_s1001, io_read_dirty_owner and rand_coherence pass
+in both simulators. rand_errors, with its double-bit data injections added
+after the sweep, was run again on seeds 1000 to 1004 at 20,000 cycles in
+both simulators, and all ten runs passed.
+
+The RTL as shipped adds to that of commit 6c78026 two changes that keep the
+built logic at the shipped sizes (the count of unlinked retried requests in
+the tracker's grant and the room check of the I/O write unit, whose widths
+are unchanged at 32 slots and 64 entries), and one that changes it: the
+memory masters take the initialization flag of all slices, two cycles after
+their own slice's. The sweep was not run again on it.
 
 An earlier sweep ran on the RTL of commit df00fcb (tree a2fe3ca), with four
 runs in parallel at a load average of 17 to 30, on seeds 1000 and 1001 in
