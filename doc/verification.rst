@@ -2059,11 +2059,15 @@ Random test length
 Each random test runs on one seed for the traffic cycles given with
 ``+cycles`` in its test list, followed by the read-back of every line it
 touched. A line may also give ``+sim2_cycles``, which the test script passes
-as the cycle count in the second simulator only. The two regression seeds
-rand_io_mix_s1001 and rand_reset_s1001 run for 20,000 cycles in Verilator,
-where coverage is counted, and for 4,000 in the second simulator, the length
-of rand_io_mix and rand_reset. ``make sweep`` runs seed 1001 of both
-scenarios for 20,000 cycles in both simulators. The cycles are sized so that each seed completes at least 1,000
+as the cycle count in the second simulator only. The regression seeds
+rand_io_mix_s1001, rand_reset_s1001, rand_io_mix_s1015 and the known
+rand_io_mix_s1009 run for 20,000 cycles in Verilator, where coverage is
+counted, and for 4,000 in the second simulator, the length of rand_io_mix
+and rand_reset. ``make sweep`` runs these seeds for 20,000 cycles in both
+simulators where they fall in its seed range. rst_mid_traffic and
+dr5_binv_full_sets run half their cycles in the second simulator, where a
+Verilator run at that length reached every outcome row and cover point of
+the full one. The cycles are sized so that each seed completes at least 1,000
 requests, except rand_one_line, where every requester contends for one line
 and 8,000 cycles complete about 300. The transactions completed per seed are
 given in the following table, with the retries and credit grants among them.
