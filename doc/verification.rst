@@ -2063,8 +2063,7 @@ as the cycle count in the second simulator only. The regression seeds
 rand_io_mix_s1001, rand_reset_s1001, rand_io_mix_s1015 and the known
 rand_io_mix_s1009 run for 20,000 cycles in Verilator, where coverage is
 counted, and for 4,000 in the second simulator, the length of rand_io_mix
-and rand_reset. ``make sweep`` runs these seeds for 20,000 cycles in both
-simulators where they fall in its seed range. rst_mid_traffic and
+and rand_reset. rst_mid_traffic and
 dr5_binv_full_sets run half their cycles in the second simulator, where a
 Verilator run at that length reached every outcome row and cover point of
 the full one. The cycles are sized so that each seed completes at least 1,000
