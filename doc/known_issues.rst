@@ -24,8 +24,7 @@ rand_io_mix_s1015) failed on faults of the reference model, which are fixed
 second simulator came from an I/O write fault that was fixed before the last
 release (Lisburn-HN Verification Plan, seed sweep). The design passes ``make
 lint``, ``make elab``, ``make formal`` and ``make mutants``, and ``make
-synth`` met the clock on the full top on the RTL before the last two RTL
-changes (issue 1). ``make pnr`` closes on ten of the eleven units and
+synth`` meets the clock on the full top (issue 1). ``make pnr`` closes on ten of the eleven units and
 misses WC setup on the SLC data array (issue 2). The other
 items are unmet targets, steps of the release flow that have not been run
 or have not closed, and weaknesses found by reasoning or by the checks.
@@ -46,11 +45,11 @@ each.
      - Reason
    * - 1
      - The full top meets 480 MHz at the slow corner in the synthesis
-       estimate only, by 25.3 ps
-     - Measured by ``make synth`` twice on the RTL of commit 2649ddb and
-       once on the RTL as shipped (commit 6ceead5), estimate after
-       buffering, 2,067,835 cells, 2,572,894 um2, with 25.3 ps of setup
-       slack in all three runs. The worst path runs from a
+       estimate only, by 23.2 ps
+     - Measured by ``make synth`` once on the RTL as shipped (commit
+       f48aacd), estimate after buffering, 2,061,354 cells, 2,572,205 um2,
+       with 23.2 ps of setup slack. Two runs on the RTL of commit 2649ddb
+       and one on that of commit 6ceead5 gave 25.3 ps. The worst path runs from a
        flop straight to the slice's event output, so its slack is set by the
        budget at the slice border and by placement. The worst path between
        registers had 34.8 ps. Slack on single paths moved by 20 to 50 ps

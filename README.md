@@ -90,13 +90,12 @@ are in [doc/known_issues.rst](doc/known_issues.rst).
 | Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 4.00 min, median and max | bw_slc_hit, seeds 1 to 19 and 203 |
 | 16 RD_UNIQUE to one line, order and retries     | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line |
 | 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line_atomic |
-| Clock at the slow corner                        | 480 MHz (2,083 ps) | met, 25.3 ps of slack | make synth    |
+| Clock at the slow corner                        | 480 MHz (2,083 ps) | met, 23.2 ps of slack | make synth    |
 
-The clock figure is of three runs of `make synth`, two on the RTL of commit
-2649ddb and one on the RTL as shipped (commit 6ceead5), which adds only size
-parameters whose defaults keep the build. All three gave the same figures in
-the synthesis estimate after buffering. The full top has not been laid out.
-The synthesis figures of the full top (2,067,835 cells, 2,572,894 um2) are given
+The clock figure is of one run of `make synth` on the RTL as shipped (commit
+f48aacd), in the synthesis estimate after buffering. Three runs on the RTL of
+commits 2649ddb and 6ceead5 gave 25.3 ps. The full top has not been laid out.
+The synthesis figures of the full top (2,061,354 cells, 2,572,205 um2) are given
 with their paths in [syn/README.rst](syn/README.rst), and the layout of each
 unit by `make pnr` beside them.
 
