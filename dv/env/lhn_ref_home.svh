@@ -338,7 +338,7 @@ class lhn_ref_home;
     expanded(rec, allow_float, all);
     drop_unseen(rec, all);
     foreach (all[i]) if (all[i].matches_line(data, poison)) keep.push_back(all[i]);
-    if (keep.size() == 0 && read_cycle >= 0) injected_match(rec, all, data, poison, read_cycle, what, keep);
+    if (keep.size() == 0 && read_cycle >= 0 && poison != 0) injected_match(rec, all, data, poison, read_cycle, what, keep);
     if (keep.size() == 0) begin
       text = "";
       foreach (all[i]) if (i < 4) text = {text, " ", all[i].str()};
@@ -478,9 +478,10 @@ class lhn_ref_home;
       end
       foreach (variants[v]) add_unique(keep, variants[v]);
     end
+    // The caller reports a read that no injection explains
     if (keep.size() == 0) begin
-      fail($sformatf("%0s: line %0s beat poison %02b, which no value holds and no free double-bit injection of slice %0d explains (%0d free after the line's last SLC write at cycle %0d)",
-                     what, lhn_addr_str(rec.line), poison, lhn_slice_of_line(rec.line), free, rec.slc_written));
+      lhn_log::info(1, $sformatf("%0s: line %0s beat poison %02b, which no value holds and no free double-bit injection of slice %0d explains (%0d free after the line's last SLC write at cycle %0d)",
+                                 what, lhn_addr_str(rec.line), poison, lhn_slice_of_line(rec.line), free, rec.slc_written));
       return;
     end
     for (int b = 0; b < BEATS_PER_LINE; b++) if (best_fresh[b]) inj_bind(rec, b, read_cycle);
