@@ -51,6 +51,7 @@ module lhn_slice
     output logic        slc_mem_r_ready,
 
     input  lhn_slice_cfg_t                            cfg_slc_cfg,
+    input  logic                                      cfg_slc_init_done,
     output lhn_slice_status_t                         slc_cfg_status,
     output lhn_ras_event_t    [SLICE_EVT_SOURCES-1:0] slc_cfg_event
 );
