@@ -72,11 +72,12 @@ grouped_benches=${LHN_GROUPED_BENCHES:-tb_env_selftest}
 # Every bench compiles the same Verilator run-time library, about 20 s of CPU
 # time at -O1, so the compiles go through a cache of the tree where present.
 # The cache takes each file's headers from the compiler's dependency output,
-# so that a miss does not run the preprocessor first.
+# so that a miss does not run the preprocessor first. LHN_CCACHE_DIR lets
+# several work trees share one cache.
 objcache=
 if command -v ccache >/dev/null 2>&1; then
   objcache=ccache
-  export CCACHE_DIR=$build_root/ccache CCACHE_DEPEND=1
+  export CCACHE_DIR=${LHN_CCACHE_DIR:-$build_root/ccache} CCACHE_DEPEND=1
 fi
 
 fail_pattern='%Error|(^|[^[:alnum:]_])(Error|ERROR|FATAL|Fatal)([^[:alnum:]_]|$)|[Aa]ssertion fail'
