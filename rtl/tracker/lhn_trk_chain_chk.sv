@@ -34,6 +34,9 @@ module lhn_trk_chain_chk
   logic [ENTRIES-1:0]              two_active;
   logic [ENTRIES-1:0]              double_take;
   logic [ENTRIES-1:0]              stray_free;
+  logic [ENTRIES-1:0]              last_ahead_leaving;
+  logic [ENTRIES-1:0]              last_ahead_left_q;
+  logic [ENTRIES-1:0]              late_head;
 
   // Entry classes
   always_comb begin
@@ -100,6 +103,29 @@ module lhn_trk_chain_chk
     end
   end
 
+  // Successor promotion
+  //
+  // An entry whose last linked entry ahead is being released must be its
+  // line's head in the next cycle, when that entry is free. The order bits
+  // rather than the successor pointers are followed, so an entry left out of
+  // its chain is still caught.
+  always_comb begin
+    for (int index = 0; index < ENTRIES; index++) begin
+      last_ahead_leaving[index] = is_linked[index] && ((younger[index] & is_linked) != '0) &&
+                                  ((younger[index] & is_linked & ~is_leaving) == '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_ahead_left_q <= '0;
+    end else begin
+      last_ahead_left_q <= last_ahead_leaving;
+    end
+  end
+
+  assign late_head = last_ahead_left_q & ~is_head;
+
   // ---------------------------------------------------------------------------
   // Immediate assertions, also proved formally
   // ---------------------------------------------------------------------------
@@ -121,6 +147,10 @@ module lhn_trk_chain_chk
       a_free_once :
       assert (stray_free == '0)
       else $error("entries %b busy or released without a take", stray_free);
+
+      a_succ_head_within_1 :
+      assert (late_head == '0)
+      else $error("entries %b not head 1 cycle after the release ahead of them", late_head);
     end
   end
 
@@ -156,6 +186,15 @@ module lhn_trk_chain_chk
       a_release_frees :
       assert property (is_leaving[index] |=> (entry_view[index].phase == PHASE_FREE))
       else $error("entry %0d stayed busy after its release", index);
+    end
+  endgenerate
+
+  // The last entry ahead of a linked entry releases, and 1 cycle later that entry leads its line
+  generate
+    for (genvar index = 0; index < ENTRIES; index++) begin : g_succ_head
+      a_succ_head_within_1_sva :
+      assert property (last_ahead_leaving[index] |=> is_head[index])
+      else $error("entry %0d not head 1 cycle after the release ahead of it", index);
     end
   endgenerate
 `endif
