@@ -14,7 +14,7 @@ read_slang -D FORMAL --top lhn_trk_chain_formal lhn_pkg.sv lhn_trk_pkg.sv lhn_sk
 setundef -anyseq
 prep -top lhn_trk_chain_formal
 # The chain order and its invariants are proved by the chain jobs
-chformal -remove c:*a_chain_order c:*a_one_active_per_line c:*a_inv_*
+chformal -remove c:*a_chain_order c:*a_one_active_per_line c:*a_succ_head_within_1 c:*a_inv_*
 
 [files]
 rtl/pkg/lhn_pkg.sv
