@@ -235,6 +235,13 @@ one exception: a back-invalidation created by a claim is linked directly
 behind the line's active entry, ahead of entries that have not yet looked
 up.
 
+An entry leaves its chain through a release cycle and is free in the next.
+The release wakes the entry's successor, which becomes the line's head 1
+cycle after the release, in the cycle of the free. The chain checker asserts
+this bound. A request that links behind a tail in its release cycle is
+linked as the head, and a claim whose line head is in its release cycle
+waits one cycle.
+
 Each entry has a 64-byte line buffer with a byte-valid mask, a
 written-byte mask and one poison flag per 64-bit word, and an operand
 register of 128 data bits, 16 byte enables and a poison flag for atomics. The buffers sit
