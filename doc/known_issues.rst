@@ -143,11 +143,15 @@ each.
        process time. These proofs rest on invariants of their harnesses or
        checkers. The invariants of the tracker harnesses hold only under the
        harnesses' assumptions, so they are not run in simulation. The chain
-       checker has no rule of progress, so a copy that drops a claim's
-       successor from its chain passed the checker's four properties in a
-       bounded check of 12 cycles, and only the invariant ``a_inv_succ``
-       caught it. Runs of the chain job outside ``make formal`` proved the
-       order at up to 6 entries (five requests and a claim). The chain
+       checker's rule of progress, that a linked entry is its line's head 1
+       cycle after the last release ahead of it, is proved unbounded in the
+       three chain jobs, by pdr at 2 entries and by k-induction of depth 2
+       at 3 entries, with lines of 1 bit. It bounds the hand-over of the
+       head only, and not the time a head waits for its pass and events.
+       A copy that drops a claim's successor fails it at step 12 of a
+       bounded check from reset. Runs of the chain job outside ``make
+       formal`` proved the order at up to 6 entries (five requests and a
+       claim), before the rule was added. The chain
        harness makes no grants and sends no maintenance requests, so resends,
        parked entries and maintenance links are checked in simulation only,
        by the tracker's bound checkers. One free per allocation is proved at

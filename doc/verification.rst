@@ -1277,6 +1277,13 @@ time. The four fabric rows of the table give that run's times. The I/O write job
 average near 30 on 8 cores, passed all 16 jobs in 17 minutes 46 seconds of
 wall-clock time and 7 minutes 34 seconds of CPU time. The I/O write job took
 43 s of process time and 2 minutes 53 seconds of wall-clock time there.
+The successor rule of the chain checker was added to the three chain jobs
+later. The four chain and lifetime jobs were run alone, two at once at a
+load average near 17 on 8 cores, once on the RTL of commit d2b07e6 with
+the rule and once on that of commit 141127c without it. They took 9, 11, 5
+and 6 s of process time with the rule and 9, 10, 5 and 7 s without it, and
+34.6 s of CPU time in all both times, so the rule added no time that these
+runs resolve.
 
 .. list-table::
    :header-rows: 1
@@ -1406,7 +1413,8 @@ wall-clock time and 7 minutes 34 seconds of CPU time. The I/O write job took
      - An entry leads or leaves its line's chain only when no entry linked
        earlier on the line remains, so requests to one line leave the chain
        in arrival order, and no two entries of one line are active (in a
-       pass or looked up) at once.
+       pass or looked up) at once. A linked entry is its line's head 1 cycle
+       after the last entry ahead of it is released.
      - abc pdr, unbounded
      - proved in 16 s
    * - lhn_trk_chain_claim
@@ -1631,8 +1639,15 @@ events are free. No request is a resend, because the harness makes no
 grants, and no maintenance request arrives. The checker keeps a reference
 order per line: a request goes behind every entry linked on its line, and
 a claim goes behind the entries that have looked up and ahead of the rest.
-The 3-entry job, lhn_trk_chain_mixed, proves all four of the checker's
-properties by k-induction of depth 2 with smtbmc and yices. The harness holds
+The checker's rule of progress follows the same order. When the last linked
+entry ahead of an entry is in its release cycle, that entry must be its
+line's head in the next cycle (``a_succ_head_within_1``, a bound of 1
+cycle). The rule reads the order bits rather than the successor pointers,
+so an entry that has dropped out of its chain is still caught. The two
+order rules and the progress rule are proved in the three chain jobs, and
+the lifetime job removes them. The 3-entry job, lhn_trk_chain_mixed,
+proves all five of the checker's properties by k-induction of depth 2 with
+smtbmc and yices. The harness holds
 a second checker, ``lhn_trk_chain_inv``, whose assertions are proved in the
 three chain jobs and never assumed. The lifetime job removes them. They tie the entries to the reference
 order as follows.
@@ -1811,7 +1826,7 @@ results are given in the following table.
    * - lhn_trk_chain_mixed
      - A claim behind an active head drops the head's successor
      - UNKNOWN, ``a_inv_succ``
-     - none in 12 steps
+     - ``a_succ_head_within_1`` and ``a_chain_order`` at step 12
    * - lhn_trk_bucket
      - A bucket never counts up
      - UNKNOWN, ``a_bucket_count``
@@ -1833,10 +1848,31 @@ results are given in the following table.
        Verilator
 
 The dropped successor leaves the entry behind the claim out of its chain,
-so it is never woken. The chain checker has no rule of progress and passes
-such a copy, and only the invariant ``a_inv_succ`` catches it. In simulation
-the tracker's checkers have no assertion for it, so it would show only as a
-request that never completes.
+so it is never woken. Before the successor rule was written, the checker
+passed this copy in a bounded check of 12 steps (steps 0 to 11). The copy
+of the RTL of commit d2b07e6 was run to a depth of 30 with the abc bmc3
+engine, since smtbmc took over 20 s a step beyond step 10. The check failed
+at step 12, one cycle after the claim's release, on ``a_succ_head_within_1``
+and ``a_chain_order``, because the trace also links a later request behind
+both tails, and on ``a_succ_head_within_1`` alone with the order rules
+removed as well. In the tracker's unit testbench in Verilator,
+tracker_claim stops on the copy at cycle 425, when the claim links, on
+``a_one_tail_per_line`` of the tracker's checker. With that assertion and ``a_one_predecessor`` made
+vacuous in the copy, tracker_claim failed at cycle 1005 on
+``a_succ_head_within_1`` in Verilator, and in the second simulator on both
+its immediate and concurrent forms at that cycle and later on the
+testbench's watchdog.
+
+A claim that ignores its wake-up keeps every pointer intact, so the
+tracker checker's chain assertions (one head and one tail per line,
+consistent links) pass it. On such a copy of the same RTL the claim job
+failed at step 8 on ``a_succ_head_within_1`` and ``a_inv_head``, and its
+bounded check from reset with the invariants removed failed at step 8 on
+``a_succ_head_within_1`` alone. In the unit testbench, tracker_claim failed
+on the copy at cycle 635 on ``a_succ_head_within_1`` for back-invalidation
+entry 58 in both simulators. The second simulator, which also showed the
+concurrent form there, reported nothing else until the testbench's watchdog
+stopped the run 20,000 cycles later.
 
 In the grant and issue jobs a failed proof ends as ERROR rather
 than FAIL, because the conversion of the pdr engine's counterexample into a
