@@ -153,6 +153,7 @@ class lhn_env;
       drive_all();
       #1;
       sample_all();
+      ref_home.follow_floats();
       checks();
       ->cycle_ev;
     end

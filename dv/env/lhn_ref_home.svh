@@ -302,9 +302,11 @@ class lhn_ref_home;
   // Keeps the timeline for I/O reads and the values memory writes may carry
   function void note_home(lhn_ref_line rec);
     int live_io;
+    rec.float_noted = float_may_land(rec);
     foreach (rec.home[i]) begin
       rec.past.push_back(rec.home[i].copy());
       rec.past_cycle.push_back(lhn_clock::now);
+      rec.past_float.push_back(rec.float_noted);
       add_unique(rec.written, rec.home[i].copy());
     end
     while (rec.written.size() > 64) void'(rec.written.pop_front());
@@ -312,6 +314,7 @@ class lhn_ref_home;
     while (rec.past.size() > (live_io > 0 ? 512 : 8)) begin
       void'(rec.past.pop_front());
       void'(rec.past_cycle.pop_front());
+      void'(rec.past_float.pop_front());
     end
     retire_floats(rec);
   endfunction
@@ -322,8 +325,30 @@ class lhn_ref_home;
       bit everywhere;
       everywhere = 1'b1;
       foreach (rec.home[i]) if (!rec.home[i].has(rec.io_float[k].serial)) everywhere = 1'b0;
-      if (everywhere) rec.io_float.delete(k);
+      if (everywhere) begin
+        rec.io_float[k].settled = lhn_clock::now;
+        rec.io_float.delete(k);
+      end
     end
+  endfunction
+
+  // An open I/O write lands with no message while no private cache holds the
+  // line, and in the data write of its own transaction at home
+  function bit float_may_land(lhn_ref_line rec);
+    return rec.view.sf == SF_I || (rec.act != null && rec.act.kind inside {AK_IO_WRITE, AK_UNKNOWN});
+  endfunction
+
+  // The home values are noted again when that changes for a line being read,
+  // so that each past value knows whether an open write could land over it.
+  // The reference home calls it for the line it checks, and the environment
+  // after every cycle.
+  function void follow_float(lhn_ref_line rec);
+    if (rec.io_reads.size() == 0 || float_may_land(rec) == rec.float_noted) return;
+    note_home(rec);
+  endfunction
+
+  function void follow_floats();
+    foreach (io_reads[b]) foreach (io_reads[b][i]) follow_float(get_line(io_reads[b][i].line));
   endfunction
 
   // Read data from home must be one of the line's values; the match narrows
@@ -511,6 +536,7 @@ class lhn_ref_home;
     value = value_of(sn.data, sn.poison);
     rec.past.push_back(value.copy());
     rec.past_cycle.push_back(lhn_clock::now);
+    rec.past_float.push_back(float_may_land(rec));
     add_unique(rec.written, value);
     while (rec.written.size() > 64) void'(rec.written.pop_front());
     if (lhn_trace::on(rec.line)) begin
@@ -1221,6 +1247,7 @@ class lhn_ref_home;
       io_writes[burst][i].start = lhn_clock::now;
       rec = get_line(io_writes[burst][i].line);
       rec.io_float.push_back(io_writes[burst][i]);
+      foreach (rec.io_reads[k]) rec.io_reads[k].wops.push_back(io_writes[burst][i]);
 
       // The write may land in the SLC at any time from now
       rec.view.slc_sure = 1'b0;
@@ -1281,6 +1308,7 @@ class lhn_ref_home;
 
     // A failed base read leaves the words not written whole poisoned
     if (!op.full() && mem_err_since(rec, op.start)) poison_home(rec, ~lhn_words_whole(op.be));
+    op.settled = lhn_clock::now;
     foreach (rec.io_float[k]) begin
       if (rec.io_float[k] == op) begin
         rec.io_float.delete(k);
@@ -1301,25 +1329,31 @@ class lhn_ref_home;
     op.line   = line;
     op.start  = lhn_clock::now;
     rec       = get_line(line);
+    foreach (rec.io_float[k]) op.wops.push_back(rec.io_float[k]);
     rec.io_reads.push_back(op);
     io_reads[burst].push_back(op);
+    follow_float(rec);
     return op;
   endfunction
 
   // Bytes of one I/O read beat must be legal for the line during the read.
   // While a tracked copy holds the line dirty, the value at home is stale
-  // and only the copy's values are legal.
+  // and only the copy's values are legal. The line is read by one READ_ONCE,
+  // so every beat of it must match one and the same value.
   function void io_read_bytes(lhn_io_rop op, bit [63:0] mask, lhn_line_t data, bit slverr);
     lhn_ref_line  rec;
     lhn_ref_value legal[$];
     lhn_ref_value now_values[$];
     lhn_ref_value owner_values[$];
+    lhn_line_t    check_data;
+    bit [63:0]    check_mask;
     bit           ok;
     int           first;
     int           dirty;
     bit           stale;
     rec   = get_line(op.line);
     stale = 1'b0;
+    follow_float(rec);
     if (lhn_trace::on(op.line)) begin
       lhn_trace::note(op.line, $sformatf("I/O read burst %0d bytes %016h %0128h%0s", op.burst, mask, data,
                                          slverr ? " SLVERR" : ""));
@@ -1337,10 +1371,13 @@ class lhn_ref_home;
       return;
     end
 
-    // Values at home, left out where a dirty copy had taken the line over
-    // for the whole time that they were current during the read
+    // Values at home from the one current when the read began, left out
+    // where a dirty copy had taken the line over for the whole time that they
+    // were current during the read. Values noted in one cycle are
+    // alternatives, so the first of that cycle is taken.
     first = 0;
     foreach (rec.past_cycle[i]) if (rec.past_cycle[i] < op.start) first = i;
+    while (first > 0 && rec.past_cycle[first-1] == rec.past_cycle[first]) first--;
     for (int i = first; i < rec.past.size(); i++) begin
       longint from_cycle;
       longint to_cycle;
@@ -1354,6 +1391,7 @@ class lhn_ref_home;
       end
       if (dirty < 0 || chk.home_current(op.line, rec.past_cycle[i], from_cycle, to_cycle)) begin
         legal.push_back(rec.past[i]);
+        if (rec.past_float[i]) landed_between(rec, op, rec.past[i], from_cycle, to_cycle, legal);
       end else begin
         stale = 1'b1;
       end
@@ -1364,8 +1402,7 @@ class lhn_ref_home;
     // An I/O write whose snoops have been answered may land before the
     // reference sees it end, because its data write sends no message
     if (dirty < 0 || !chk.dirty_now(op.line)) begin
-      expanded(rec, rec.view.sf == SF_I || (rec.act != null && rec.act.kind inside {AK_IO_WRITE, AK_UNKNOWN}),
-               now_values);
+      expanded(rec, float_may_land(rec), now_values);
       landed_over_owner(rec, now_values);
       foreach (now_values[i]) legal.push_back(now_values[i]);
     end
@@ -1377,14 +1414,49 @@ class lhn_ref_home;
       if (!ok) fail($sformatf("I/O read of line %0s answered SLVERR with no error or poison", lhn_addr_str(op.line)));
       return;
     end
+    check_data = lhn_merge(op.seen_data, data, mask);
+    check_mask = op.seen_mask | mask;
     foreach (legal[i]) begin
-      if ((legal[i].poison & ~legal[i].unknown) == 0 && legal[i].matches_bytes(data, mask)) ok = 1'b1;
+      if ((legal[i].poison & ~legal[i].unknown) == 0 && legal[i].matches_bytes(check_data, check_mask)) ok = 1'b1;
     end
     if (!ok) begin
       fail($sformatf("I/O read of line %0s returned %0s on bytes %016h, which the line never held during the read; last value %0s%0s",
-                     lhn_addr_str(op.line), lhn_line_str(data), mask, rec.home[0].str(),
+                     lhn_addr_str(op.line), lhn_line_str(check_data), check_mask, rec.home[0].str(),
                      stale ? " at home, with values that dirty copies had made stale left out" : ""));
     end
+    op.seen_data = check_data;
+    op.seen_mask = check_mask;
+  endfunction
+
+  // A past value with the I/O writes that were open while it was current
+  // landed over it, in any order that keeps each AXI ID's order. A write
+  // lands whole on its line, so a value holds all of its bytes or none.
+  function void landed_between(lhn_ref_line rec, lhn_io_rop op, lhn_ref_value base, longint from_cycle,
+                               longint to_cycle, ref lhn_ref_value legal[$]);
+    lhn_io_wop    open[$];
+    lhn_ref_value values[$];
+    int           prior_size;
+    foreach (op.wops[k]) begin
+      if (op.wops[k].start <= to_cycle && (op.wops[k].settled < 0 || op.wops[k].settled >= from_cycle)) begin
+        open.push_back(op.wops[k]);
+      end
+    end
+    if (open.size() == 0) return;
+    values.push_back(base);
+    do begin
+      prior_size = values.size();
+      for (int i = 0; i < prior_size; i++) begin
+        foreach (open[k]) begin
+          if (!values[i].has(open[k].serial) && preds_in(open[k], values[i])) add_unique(values, open[k].apply(values[i]));
+        end
+      end
+      if (values.size() > 64) begin
+        fail($sformatf("line %0s: more than 64 candidate values from I/O writes open during a read",
+                       lhn_addr_str(rec.line)));
+        return;
+      end
+    end while (values.size() != prior_size);
+    for (int i = 1; i < values.size(); i++) legal.push_back(values[i]);
   endfunction
 
   // A dirty copy that the home tracks held the line from before the read

@@ -213,6 +213,10 @@ class lhn_io_wop;
   bit         end_deferred;
   int         preds[$];
 
+  // Cycle in which every value of the line came to hold the write, -1 while
+  // it may still land
+  longint     settled = -1;
+
   function lhn_ref_value apply(lhn_ref_value base);
     lhn_ref_value result;
     bit [7:0]     whole;
@@ -239,6 +243,12 @@ class lhn_io_rop;
   bit           ended;
   bit           once_failed;
   lhn_ref_value once_values[$];
+
+  // I/O writes of the line open at any time during the read, and the bytes
+  // returned so far, which must all come from one value of the line
+  lhn_io_wop    wops[$];
+  lhn_line_t    seen_data;
+  bit [63:0]    seen_mask;
 
   // Set at the first beat checked when a dirty copy held the line from
   // before the read began, with the owner's values still possible
@@ -385,6 +395,11 @@ class lhn_ref_line;
   lhn_ref_value home[$];
   lhn_ref_value past[$];
   longint       past_cycle[$];
+
+  // Whether an open I/O write could land unseen while each past value was
+  // current, and the same for the last value noted
+  bit           past_float[$];
+  bit           float_noted;
   lhn_ref_value written[$];
   lhn_ref_txn   pending[$];
   lhn_ref_act   act;
@@ -410,6 +425,8 @@ class lhn_ref_line;
     home.push_back(initial_value);
     past.push_back(initial_value.copy());
     past_cycle.push_back(0);
+    past_float.push_back(1'b1);
+    float_noted   = 1'b1;
     written.push_back(initial_value.copy());
     slc_written   = -1;
   endfunction
