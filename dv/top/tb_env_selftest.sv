@@ -147,6 +147,37 @@ module tb_env_selftest;
   end
 
   lhn_env     env;
+  // An I/O read of a line over which an I/O write of byte 62 is open while
+  // ports 4 and 5 write the line in full, first with 0x11 and then with 0x22
+  // in every byte. The read's bytes are checked, after a first beat of the
+  // last value when asked.
+  task automatic io_read_over_writes(string name, bit [63:0] mask, lhn_line_t seen, bit first_beat,
+                                     int expected);
+    lhn_laddr_t y;
+    lhn_io_rop  rop;
+    lhn_io_wop  wop;
+    y    = lhn_make_line(2, 14'h0080, 28'h100);
+    home = new();
+    lhn_log::start_capture();
+    rop = home.io_read_line(3, y);
+    wop = home.io_write_line(1, 0, y, 64'h4000_0000_0000_0000, {8{64'hA5A5_A5A5_A5A5_A5A5}}, -1);
+    home.io_write_begin(1);
+    req(4, OP_WR_UNIQUE_FULL, y, 7);
+    rsp_out(4, RSPO_WR_GO, 7, 'h91);
+    beats_in(4, DAT_WRITE, 'h91, {64{8'h11}});
+    rsp_out(4, RSPO_COMP, 7, 'h91);
+    req(5, OP_WR_UNIQUE_FULL, y, 8);
+    rsp_out(5, RSPO_WR_GO, 8, 'h92);
+    beats_in(5, DAT_WRITE, 'h92, {64{8'h22}});
+    rsp_out(5, RSPO_COMP, 8, 'h92);
+    lhn_clock::now++;
+    if (first_beat) home.io_read_bytes(rop, 64'h0000_0000_FFFF_FFFF, {64{8'h22}}, 1'b0);
+    home.io_read_bytes(rop, mask, seen, 1'b0);
+    home.io_read_end(3);
+    home.io_write_end(1, 1'b0, 1'b0);
+    expect_errors(name, expected);
+  endtask
+
   lhn_env_cfg cfg;
   int         failures;
   int         checks;
@@ -670,6 +701,15 @@ module tb_env_selftest;
       rsp_in(7, RSPI_COMP_ACK, 'h90);
     end
     expect_errors("read after the B response misses the I/O write", 1);
+
+    // An I/O read may meet an open I/O write landed between two core writes,
+    // and must show one value of the line on all its bytes
+    io_read_over_writes("open I/O write landed between two full writes", 64'hC000_0000_0000_0000,
+                        {8'h11, 8'hA5, 496'h0}, 1'b0, 0);
+    io_read_over_writes("I/O read byte that no write or home value explains", 64'hC000_0000_0000_0000,
+                        {8'h11, 8'h5A, 496'h0}, 1'b0, 1);
+    io_read_over_writes("I/O read beats of two values of the line", 64'hC000_0000_0000_0000,
+                        {8'h11, 8'hA5, 496'h0}, 1'b1, 1);
 
     // Atomic ADD on an uncached line returns the old value
     home = new();
