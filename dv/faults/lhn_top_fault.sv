@@ -248,6 +248,8 @@ module lhn_top
   // I/O read data. LHN_FAULT_IO_STALE returns, for a beat address read
   // before, the data of its first read, as a home that served I/O reads
   // from a stale copy would. Bursts are taken as INCR with 32-byte beats.
+  // LHN_FAULT_IO_BYTE inverts bit 0 of the highest nonzero byte of every R
+  // beat, a value that neither the line nor any I/O write ever held.
   logic [AXI_ADDR_WIDTH-1:0] read_addr_q[int][$];
   int                        read_beat  [int];
   logic [AXI_DATA_WIDTH-1:0] first_data [logic [AXI_ADDR_WIDTH-1:0]];
@@ -262,6 +264,16 @@ module lhn_top
     end
 `ifdef LHN_FAULT_IO_STALE
     if (hn_io_r_valid && first_data.exists(beat_addr)) hn_io_r.data = first_data[beat_addr];
+`endif
+`ifdef LHN_FAULT_IO_BYTE
+    if (hn_io_r_valid) begin
+      for (int lane = AXI_DATA_WIDTH / 8 - 1; lane >= 0; lane--) begin
+        if (hn_io_r.data[lane*8+:8] != '0) begin
+          hn_io_r.data[lane*8] = ~hn_io_r.data[lane*8];
+          break;
+        end
+      end
+    end
 `endif
   end
 

@@ -5,7 +5,7 @@
 # -----------------------------------------------------------------------------
 
 # Usage: dv/faults/run.sh FAULT "TEST..." [SIM]
-# FAULT is one of IO_STALE, SNP_STATE, POISON_LOST, POISON_STRAY,
+# FAULT is one of IO_STALE, IO_BYTE, SNP_STATE, POISON_LOST, POISON_STRAY,
 # POISON_STICKY, STAND_IN_DATA, READY_IN_INIT, AR_EXTRA, APB_ALIAS, APB_WAIT,
 # APB_FIELDS, MAINT_REFUSED and MAINT_SLOW.
 # The copy goes to build/faults/FAULT, where the block is renamed lhn_top_core
@@ -22,7 +22,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 copy=$root/build/faults/$fault
 
 case $fault in
-  IO_STALE | SNP_STATE | POISON_LOST | POISON_STRAY | POISON_STICKY | STAND_IN_DATA | READY_IN_INIT | \
+  IO_STALE | IO_BYTE | SNP_STATE | POISON_LOST | POISON_STRAY | POISON_STICKY | STAND_IN_DATA | READY_IN_INIT | \
     AR_EXTRA | APB_ALIAS | APB_WAIT | APB_FIELDS | MAINT_REFUSED | MAINT_SLOW) ;;
   *) echo "run.sh: unknown fault $fault"; exit 2 ;;
 esac
