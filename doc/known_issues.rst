@@ -16,13 +16,13 @@ Present state
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators on the RTL as
-shipped, except rand_io_mix_s1009, which fails in Verilator on a fault of
-the reference model and is marked ``known`` (issue 19). The swept seeds that
-failed before (rand_io_mix_s1001, rand_reset_s1001, rand_maint_s12 and
-rand_io_mix_s1015) failed on faults of the reference model, which are fixed
-(issues 15 and 19). The read data that rand_io_mix_s1001 once returned in the
-second simulator came from an I/O write fault that was fixed before the last
-release (Lisburn-HN Verification Plan, seed sweep). The design passes ``make
+shipped. The swept seeds that failed before (rand_io_mix_s1001,
+rand_reset_s1001, rand_maint_s12, rand_io_mix_s1009 and rand_io_mix_s1015)
+failed on faults of the reference model, which are fixed (issue 15 and
+Lisburn-HN Verification Plan, seed sweep). The read data that
+rand_io_mix_s1001 once returned in the second simulator came from an I/O
+write fault that was fixed before the last release (Lisburn-HN Verification
+Plan, seed sweep). The design passes ``make
 lint``, ``make elab``, ``make formal`` and ``make mutants``, and ``make
 synth`` meets the clock on the full top (issue 1). ``make pnr`` closes on ten of the eleven units and
 misses WC setup on the SLC data array (issue 2). The other
@@ -372,30 +372,15 @@ each.
        the matching, so the rules of the requester links that it alone
        checks were matched from its description in the verification plan.
    * - 19
-     - rand_io_mix fails in Verilator on seed 1009 on a fault of the
-       reference model, and failed on seed 1015 on another, now fixed
-     - Both seeds fail with the test runner on the RTL of commit e1ae5fc,
-       as they did in the sweep of commit 6c78026, and pass in the second
-       simulator, which draws other I/O bursts from the same seed. Seed
-       1015 failed at cycle 1028. The home sends SNP_INV with htid 0x90 for
-       an I/O write of line 0x62600 to port 12 at cycle 1026 and to port 0
-       at cycle 1028, whose SNP ready held it back. The model closed the
-       write at cycle 1027, on the outcome of row W2 with port 12 alone,
-       and took the copy to port 0 for a new transaction with nothing to
-       serve. A multicast snoop may reach its ports in different cycles,
-       and an I/O write sends no answer that tells its outcomes apart
-       (Lisburn-HN Interface Specification, sections 7 and 8). The model now
-       keeps an I/O write open while another outcome waits for a snoop, as
-       it does for back-invalidations and maintenance, and seed 1015 then
-       passes in Verilator. Seed 1009 fails at cycle 1113, where an I/O
-       read of line 0x7f900 whose AR was taken at cycle 823 returned 0xcb
-       and 0xe6 on bytes 63 and 62. That is the value written from port 14
-       at cycle 976 with byte 62 of the I/O write of burst 8 over it, which
-       was still open and may land at any time before its B response
-       (sections 9 and 11.3). The line held that value until port 11's full
-       write at cycle 1063, inside the read. The model's legal values for
-       an I/O read (``io_read_bytes``) take the home values of the read's
-       time only as recorded, without the I/O writes that were open then,
-       so the fault is in the model. It is not yet fixed.
-       rand_io_mix_s1015 is a regular test, and rand_io_mix_s1009 stays
-       ``known`` until the model takes the open I/O writes.
+     - An I/O read may be taken to see an I/O write that begins during a
+       requester's write of the line over the value before that write
+     - The reference takes each value at home during an I/O read with every
+       I/O write landed over it that was open while the value was current
+       and no private cache held the line. A value ends when the reference
+       commits the next transaction of the line, at its answer or last data
+       beat, and not at its lookup. An I/O write whose AW is accepted
+       between the lookup of a requester's write and that commit is
+       therefore also taken as landed over the value before the write,
+       which the line's order does not allow (Lisburn-HN Interface
+       Specification, section 9). The check is looser than the
+       specification by that span only. Found by reasoning, not run.

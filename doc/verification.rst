@@ -96,6 +96,18 @@ home only as a new value. A copy whose dirty data never reaches home (a
 snoop answered without data by the requester model's error modes, a line
 dropped silently, or an SF entry lost) clears the spans of its line.
 
+An I/O write lands at its own place in the line's order, at any time from
+its AW to its B response, and sends no message when no private cache holds
+the line (Lisburn-HN Interface Specification, sections 9 and 11.3). Each
+value at home current during an I/O read is therefore also taken with
+every I/O write landed over it that was open while the value was current,
+in any order that keeps the order of each AWID. A write lands whole on a
+line, so such a value holds all of the write's bytes in the line or none.
+Over a value that was current only while a private cache held the line, no
+open write lands, because such a write would snoop the holder and be seen.
+A line of an I/O read is served by one READ_ONCE, so all its beats must
+match one and the same value.
+
 A run with ``+trace_line=`` and one or more byte addresses, separated by
 commas, prints every message of those lines at the requester ports, the I/O
 port and the memory masters, with the reference model's values and commits
@@ -109,6 +121,12 @@ the distinct lines asked for in one slice and set where it should, and runs
 the I/O master, memory model and requester model against scripted partners.
 One sequence has an eviction taken as served by a later read and then
 retried, after which a write must snoop the evicting holder.
+Three sequences run an I/O read of a line over which an I/O write of one
+byte stays open while two full writes of other ports pass. The read must
+accept that byte over the first full write's value, refuse a byte that no
+write and no value at home explains, and refuse two beats that show
+different values of the line. The first fails on the reference model as it
+was before open I/O writes were taken.
 
 Unit testbenches
 ----------------
@@ -965,22 +983,63 @@ seeds were run again with the test runner on the RTL of commit e1ae5fc. They
 fail in Verilator at cycles 1113 and 1028, as in the sweep, also with every
 start value zero or drawn from another seed, and pass in the second
 simulator at 20,000 cycles, where the testbench draws other I/O bursts from
-the same seed. Both failed on faults of the reference model (Lisburn-HN
-Known Issues, issue 19). With the fix of the first, seed 1015 passes in
-both simulators and stays in the test list as rand_io_mix_s1015. Seed 1009
-still fails at cycle 1113 on the second fault, which is not yet fixed, and
-stays in the test list as the known test rand_io_mix_s1009. With the fix,
-rand_io_mix, rand_io_mix_s1001, io_read_dirty_owner and rand_coherence pass
-in both simulators. rand_errors, with its double-bit data injections added
-after the sweep, was run again on seeds 1000 to 1004 at 20,000 cycles in
-both simulators, and all ten runs passed.
+the same seed. Both failed on faults of the reference model, and both
+faults are fixed.
+
+Seed 1015 failed at cycle 1028, where the home sent SNP_INV for an I/O write
+to port 12 and, held back by its SNP ready, two cycles later to port 0. The
+model had closed the write on the outcome of row W2 with port 12 alone and
+took the late snoop for a new transaction. A multicast snoop may reach its
+ports in different cycles, and an I/O write sends no answer that tells its
+outcomes apart (Lisburn-HN Interface Specification, sections 7 and 8), so
+the model now keeps an I/O write open while another outcome waits for a
+snoop. With that fix rand_io_mix, rand_io_mix_s1001, io_read_dirty_owner
+and rand_coherence passed in both simulators.
+
+Seed 1009 failed at cycle 1113, where an I/O read of line 0x7f900 whose AR
+was taken at cycle 823 returned 0xcb and 0xe6 on bytes 63 and 62. That is
+the value written from port 14 at cycle 976 with byte 62 of an I/O write
+over it, which was still open. The line held that value until port 11's
+full write at cycle 1063, inside the read. An open I/O write may land at
+any time before its B response (sections 9 and 11.3), but the model took
+the values at home during the read only as recorded, without the I/O
+writes open then. The model now takes them as given under the reference
+model above. Both seeds
+stay in the test list as rand_io_mix_s1009 and rand_io_mix_s1015.
+rand_errors, with its double-bit data injections added after the sweep, was
+run again on seeds 1000 to 1004 at 20,000 cycles in both simulators, and
+all ten runs passed.
 
 The RTL as shipped adds to that of commit 6c78026 two changes that keep the
 built logic at the shipped sizes (the count of unlinked retried requests in
 the tracker's grant and the room check of the I/O write unit, whose widths
 are unchanged at 32 slots and 64 entries), and one that changes it: the
 memory masters take the initialization flag of all slices, two cycles after
-their own slice's. The sweep was not run again on it.
+their own slice's. Of the sweep, only rand_io_mix was run again on it,
+after the fix of seed 1009, with ``make sweep TESTS=rand_io_mix SEEDS=20
+CYCLES=20000`` and two runs at a time at a load average of 15 to 23 on 8
+cores. A Verilator run took 34 to 41 s of CPU time and a run of the
+second simulator 48 to 98 s. The runs are given in the following table.
+
+================  ===========  =========  ===========  ====  ======  ======
+Simulator         Scenario     RTL        Seeds        Runs  Passed  Failed
+================  ===========  =========  ===========  ====  ======  ======
+Verilator         rand_io_mix  f48aacd    1000-1019    20    20      0
+Second simulator  rand_io_mix  f48aacd    1000-1004    5     5       0
+================  ===========  =========  ===========  ====  ======  ======
+
+With the fix, env_selftest and the tests that make I/O reads passed in
+both simulators on their listed seeds and cycles: rand_io_mix and its seeds
+1001, 1009 and 1015, rand_reset and rand_reset_s1001, io_bursts,
+io_ordering, io_outstanding, io_errors, io_page_burst, io_wrap_ring,
+io_outstanding_limit, io_read_dirty_owner, ptl_write_early_io_read,
+maint_held_io_read, binv_held_io_read, cc_io_ptl_dirty, cc_racing_upgrades,
+cc_wb_cross_once_clean, dt_read_once, dt_read_once_reuse, dt_slc_cells,
+err_mem_read, err_protocol, err_two_sf_ways,
+partial_write_over_silent_owner, perr_bad_snp_state_b, perr_io_burst,
+perr_once_no_data, reg_address_map, rst_first_cycle, rst_init_quiet,
+rst_init_memory_quiet and sr4_mem_err_read. The other tests make no I/O
+read and were not run again.
 
 An earlier sweep ran on the RTL of commit df00fcb (tree a2fe3ca), with four
 runs in parallel at a load average of 17 to 30, on seeds 1000 and 1001 in
@@ -2060,8 +2119,8 @@ Each random test runs on one seed for the traffic cycles given with
 ``+cycles`` in its test list, followed by the read-back of every line it
 touched. A line may also give ``+sim2_cycles``, which the test script passes
 as the cycle count in the second simulator only. The regression seeds
-rand_io_mix_s1001, rand_reset_s1001, rand_io_mix_s1015 and the known
-rand_io_mix_s1009 run for 20,000 cycles in Verilator, where coverage is
+rand_io_mix_s1001, rand_reset_s1001, rand_io_mix_s1009 and
+rand_io_mix_s1015 run for 20,000 cycles in Verilator, where coverage is
 counted, and for 4,000 in the second simulator, the length of rand_io_mix
 and rand_reset. rst_mid_traffic and
 dr5_binv_full_sets run half their cycles in the second simulator, where a
@@ -2146,7 +2205,16 @@ CI. The faults and their results are given in the following table.
      - Each I/O read beat of an address read before returns the data of
        that first read
      - io_read_dirty_owner fails in both rows, on the reference's check
-       against the owner's values and on the test's own compare
+       against the owner's values and on the test's own compare. With the
+       open I/O writes taken by the reference, rand_io_mix_s1009,
+       rand_io_mix and io_bursts fail, first on the I/O master's check of
+       the lanes a beat does not address and then on the reference's check
+       of I/O read data
+   * - IO_BYTE
+     - Bit 0 of the highest nonzero byte of every I/O read beat is inverted
+     - rand_io_mix_s1009, rand_io_mix, io_bursts and io_read_dirty_owner
+       fail on the reference's check of I/O read data, which takes the open
+       I/O writes, first at cycles 787, 764, 674 and 624
    * - SNP_STATE
      - A state that FWD_UNIQUE, INV_DATA, ONCE or CLEAN does not allow is
        replaced before the block sees the answer

@@ -1371,10 +1371,10 @@ class lhn_ref_home;
       return;
     end
 
-    // Values at home from the one current when the read began, left out
-    // where a dirty copy had taken the line over for the whole time that they
-    // were current during the read. Values noted in one cycle are
-    // alternatives, so the first of that cycle is taken.
+    // Values at home from those current when the read began, left out where
+    // a dirty copy had taken the line over for the whole time that they were
+    // current during the read. Every value noted in the last cycle before
+    // the read began is taken, as the values of one cycle are alternatives.
     first = 0;
     foreach (rec.past_cycle[i]) if (rec.past_cycle[i] < op.start) first = i;
     while (first > 0 && rec.past_cycle[first-1] == rec.past_cycle[first]) first--;
