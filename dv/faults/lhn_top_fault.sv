@@ -249,7 +249,7 @@ module lhn_top
   // before, the data of its first read, as a home that served I/O reads
   // from a stale copy would. Bursts are taken as INCR with 32-byte beats.
   // LHN_FAULT_IO_BYTE inverts bit 0 of the highest nonzero byte of every R
-  // beat, a value that neither the line nor any I/O write ever held.
+  // beat, as a home that corrupted one byte of its read data would.
   logic [AXI_ADDR_WIDTH-1:0] read_addr_q[int][$];
   int                        read_beat  [int];
   logic [AXI_DATA_WIDTH-1:0] first_data [logic [AXI_ADDR_WIDTH-1:0]];
