@@ -1041,6 +1041,14 @@ perr_once_no_data, reg_address_map, rst_first_cycle, rst_init_quiet,
 rst_init_memory_quiet and sr4_mem_err_read. The other tests make no I/O
 read and were not run again.
 
+The reference home reports at the end of a run how many I/O read beats only
+an open I/O write landed over a past value explains. Run with that count
+on the same RTL, rand_io_mix_s1009 gave one such beat in Verilator, and
+rand_io_mix, rand_io_mix_s1001, rand_io_mix_s1015, io_bursts and
+io_read_dirty_owner gave none in either simulator, nor did
+rand_io_mix_s1009 in the second simulator. The seeds of the sweep ran before
+the count was added.
+
 An earlier sweep ran on the RTL of commit df00fcb (tree a2fe3ca), with four
 runs in parallel at a load average of 17 to 30, on seeds 1000 and 1001 in
 Verilator and seed 1000 in the second simulator. rand_io_mix and rand_reset

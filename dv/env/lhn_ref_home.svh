@@ -75,6 +75,7 @@ class lhn_ref_home;
   int           port_errors;
   longint       io_owner_checks;
   longint       io_dirty_checks;
+  longint       io_landed_checks;
   longint       completions;
   longint       last_progress;
 
@@ -1343,6 +1344,7 @@ class lhn_ref_home;
   function void io_read_bytes(lhn_io_rop op, bit [63:0] mask, lhn_line_t data, bit slverr);
     lhn_ref_line  rec;
     lhn_ref_value legal[$];
+    lhn_ref_value landed[$];
     lhn_ref_value now_values[$];
     lhn_ref_value owner_values[$];
     lhn_line_t    check_data;
@@ -1391,7 +1393,7 @@ class lhn_ref_home;
       end
       if (dirty < 0 || chk.home_current(op.line, rec.past_cycle[i], from_cycle, to_cycle)) begin
         legal.push_back(rec.past[i]);
-        if (rec.past_float[i]) landed_between(rec, op, rec.past[i], from_cycle, to_cycle, legal);
+        if (rec.past_float[i]) landed_between(rec, op, rec.past[i], from_cycle, to_cycle, landed);
       end else begin
         stale = 1'b1;
       end
@@ -1411,6 +1413,7 @@ class lhn_ref_home;
     if (slverr) begin
       if (mem_err_since(rec, op.start) || op.once_failed) ok = 1'b1;
       foreach (legal[i]) if (legal[i].poison != 0 || legal[i].unknown != 0) ok = 1'b1;
+      foreach (landed[i]) if (landed[i].poison != 0 || landed[i].unknown != 0) ok = 1'b1;
       if (!ok) fail($sformatf("I/O read of line %0s answered SLVERR with no error or poison", lhn_addr_str(op.line)));
       return;
     end
@@ -1418,6 +1421,14 @@ class lhn_ref_home;
     check_mask = op.seen_mask | mask;
     foreach (legal[i]) begin
       if ((legal[i].poison & ~legal[i].unknown) == 0 && legal[i].matches_bytes(check_data, check_mask)) ok = 1'b1;
+    end
+
+    // Counted where only an open write landed over a past value explains it
+    if (!ok) begin
+      foreach (landed[i]) begin
+        if ((landed[i].poison & ~landed[i].unknown) == 0 && landed[i].matches_bytes(check_data, check_mask)) ok = 1'b1;
+      end
+      if (ok) io_landed_checks++;
     end
     if (!ok) begin
       fail($sformatf("I/O read of line %0s returned %0s on bytes %016h, which the line never held during the read; last value %0s%0s",
@@ -1432,7 +1443,7 @@ class lhn_ref_home;
   // landed over it, in any order that keeps each AXI ID's order. A write
   // lands whole on its line, so a value holds all of its bytes or none.
   function void landed_between(lhn_ref_line rec, lhn_io_rop op, lhn_ref_value base, longint from_cycle,
-                               longint to_cycle, ref lhn_ref_value legal[$]);
+                               longint to_cycle, ref lhn_ref_value landed[$]);
     lhn_io_wop    open[$];
     lhn_ref_value values[$];
     int           prior_size;
@@ -1456,7 +1467,7 @@ class lhn_ref_home;
         return;
       end
     end while (values.size() != prior_size);
-    for (int i = 1; i < values.size(); i++) legal.push_back(values[i]);
+    for (int i = 1; i < values.size(); i++) landed.push_back(values[i]);
   endfunction
 
   // A dirty copy that the home tracks held the line from before the read
@@ -2617,6 +2628,7 @@ class lhn_ref_home;
     $display("outcome rows:%0s", text);
     $display("I/O read beats checked against a dirty owner throughout the read: %0d, with a stale value at home left out: %0d",
              io_owner_checks, io_dirty_checks);
+    $display("I/O read beats explained only by an open I/O write landed over a past value: %0d", io_landed_checks);
   endfunction
 
 endclass
