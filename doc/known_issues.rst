@@ -382,5 +382,10 @@ each.
        between the lookup of a requester's write and that commit is
        therefore also taken as landed over the value before the write,
        which the line's order does not allow (Lisburn-HN Interface
-       Specification, section 9). The check is looser than the
-       specification by that span only. Found by reasoning, not run.
+       Specification, section 9). An I/O write whose AW is accepted in the
+       cycle in which a value ends is taken as landed over it too. Whether
+       a private cache holds the line is noted again only while an I/O read
+       of it is open, so the value current when a read begins may carry the
+       state of an earlier cycle for that one cycle. The check is looser
+       than the specification by these spans only. Found by reasoning, not
+       run.
