@@ -20,6 +20,7 @@ class lhn_env;
   lhn_ref_home       ref_home;
   lhn_serial_checker chk;
   lhn_monitor        mon;
+  lhn_grant_checker  grant;
   lhn_rn_model       rn[NUM_REQ_PORTS];
   lhn_mem_store      store;
   lhn_mem_model      mem[NUM_SLICES];
@@ -49,9 +50,11 @@ class lhn_env;
     ref_home.chk   = chk;
     ref_home.store = store;
     mon       = new(ref_home);
+    grant     = new(ref_home);
     foreach (rn[p]) begin
-      rn[p]     = new(p, lhn_vifs::rn[p], cfg, chk, seed);
-      mon.rn[p] = lhn_vifs::rn[p];
+      rn[p]       = new(p, lhn_vifs::rn[p], cfg, chk, seed);
+      mon.rn[p]   = lhn_vifs::rn[p];
+      grant.rn[p] = lhn_vifs::rn[p];
     end
     foreach (mem[s]) mem[s] = new(s, lhn_vifs::mem[s], cfg, store, ref_home, seed);
     io  = new(lhn_vifs::io, cfg, ref_home, seed);
@@ -113,7 +116,10 @@ class lhn_env;
   endfunction
 
   function void sample_all();
-    if (lhn_clock::active && monitor_on) mon.sample();
+    if (lhn_clock::active && monitor_on) begin
+      mon.sample();
+      grant.sample();
+    end
     foreach (rn[p]) if (lhn_clock::active) rn[p].sample();
     foreach (mem[s]) mem[s].sample();
     if (lhn_clock::active) io.sample();
@@ -129,6 +135,7 @@ class lhn_env;
     io.reset();
     apb.reset();
     ref_home.reset();
+    grant.reset();
     chk.reset();
     init_checked = 1'b0;
   endfunction
@@ -339,6 +346,7 @@ class lhn_env;
     if (cfg.final_readback) readback();
     ref_home.final_check();
     ref_home.report();
+    grant.report();
     $display("requester checks: %0d fills, %0d loads, %0d stores; memory reads %0d writes %0d",
              chk.fills, chk.loads, chk.stores, mem[0].reads_done + mem[1].reads_done + mem[2].reads_done +
              mem[3].reads_done, mem[0].writes_done + mem[1].writes_done + mem[2].writes_done + mem[3].writes_done);

@@ -24,6 +24,7 @@ package lhn_env_pkg;
   `include "lhn_io_master.svh"
   `include "lhn_apb_driver.svh"
   `include "lhn_monitor.svh"
+  `include "lhn_grant_checker.svh"
   `include "lhn_env.svh"
 
 endpackage
