@@ -464,6 +464,7 @@ package lhn_top_test_pkg;
         "rst_init_memory_quiet":  rst_init_quiet(1'b1);
         "io_outstanding_limit":   io_outstanding_limit();
         "reg_maint_status":       reg_maint_status();
+        "grant_bound":            grant_bound();
         default: begin
           fail($sformatf("no test named %0s", test));
           $fatal(1, "unknown test");
@@ -3757,6 +3758,7 @@ package lhn_top_test_pkg;
     `include "lhn_top_tests_ras.svh"
     `include "lhn_top_tests_regs.svh"
     `include "lhn_top_tests_ports.svh"
+    `include "lhn_top_tests_grant.svh"
 
   endclass
 
