@@ -363,14 +363,24 @@ each.
        Specification with the testbench's checks (Lisburn-HN Verification
        Plan, rules given a check). The I/O port's rule that WLAST is not
        checked and AWLEN sets the length (section 11.1) is never exercised,
-       because the I/O master always drives WLAST on the last beat. A
-       CRD_GRANT is checked only to name a port with a retried request of
-       its slice and class, not the oldest one (section 6.2), and the bound
-       of 2(k + 1) cycles is not measured. The saturation of ERR_COUNT and
-       PROTO_COUNT at 0xFFFF_FFFF (section 12.5) is never reached. Of the
-       reference model only the response, data and I/O paths were read for
-       the matching, so the rules of the requester links that it alone
-       checks were matched from its description in the verification plan.
+       because the I/O master always drives WLAST on the last beat. The
+       order of CRD_GRANTs (section 6.2) is checked only as far as the
+       ports show it. A grant that is late with no later message of its
+       slice to the same port is not failed, and the check relies on each
+       slice keeping its RSP out order toward each port, which the
+       microarchitecture states and the interface specification does not.
+       The check's rule that a later message must find an older grant
+       arrived was reached only 1 to 64 times per run in the tests that
+       fill the tracker.
+       The bound of 2(k + 1) cycles is measured by grant_bound for the
+       general class of one slice only, on the assumptions given in the
+       Lisburn-HN Verification Plan, section 2.10.2. The EVICT class and a
+       grant held back by one to the other class are not measured. The
+       saturation of ERR_COUNT and PROTO_COUNT at 0xFFFF_FFFF (section
+       12.5) is never reached. Of the reference model only the response,
+       data and I/O paths were read for the matching, so the rules of the
+       requester links that it alone checks were matched from its
+       description in the verification plan.
    * - 19
      - rand_io_mix fails in Verilator on seed 1009 on a fault of the
        reference model, and failed on seed 1015 on another, now fixed

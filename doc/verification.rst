@@ -799,6 +799,132 @@ issues.
      - A B response only after every W beat of its write. The check looked
        at the oldest write waiting for W beats only.
      - I/O master, in every test
+   * - 6.2, 9
+     - Each CRD_GRANT goes to the oldest retried request of its slice and
+       class, in first-retry order, as far as the ports show it (section
+       2.10.1)
+     - Grant checker, in every test
+   * - 6.2
+     - A retried request with k retried requests of its slice and class
+       ahead of it receives its CRD_GRANT within 2(k + 1) cycles in which
+       its class can be granted but is not
+     - grant_bound, for the general class of one slice only
+
+Credit grant order
+~~~~~~~~~~~~~~~~~~
+
+A slice decides on new requests in the order of their acceptance stamps,
+oldest first and equal cycles lower port first (interface specification,
+section 9). Its first-retry order of a class is therefore the acceptance
+order at the ports of the requests that were retried, which the grant
+checker records at every port. The RETRY and CRD_GRANT messages of a slice
+reach different ports after different delays, so their arrival cycles do
+not give the slice's send order. Toward one port, however, a slice's RSP
+out keeps its order (Lisburn-HN Microarchitecture, section 2.2), which
+obligation 6 of the requesters also needs. The checker applies the
+following rules.
+
+1. At each port, the RETRYs of one slice and class arrive in the acceptance
+   order of their requests.
+2. A CRD_GRANT is for the oldest retried request of its slice and class at
+   its own port, as the requester resends that one.
+3. When that grant arrives in cycle a, the slice has sent by cycle a the
+   grant of every older request of the slice and class that it retried, at
+   any port. An RSP out message of the slice that reaches port q for a
+   request accepted at q in cycle a or later was sent after those grants.
+   Every older request of q that it finds with its RETRY arrived and its
+   grant missing fails the check, and one that it finds without a RETRY
+   was not retried.
+
+The ports cannot tell a grant that is only late, with no later message of
+its slice to its port, from one held in the fabric, so such a grant is
+not failed. Requests of the I/O port are not seen at the requester ports.
+They only take places in the order, which leaves the order of the requests
+that are seen unchanged.
+
+grant_bound
+~~~~~~~~~~~
+
+The free entry of the bound cannot be seen at the ports, so grant_bound
+makes it known. Eighty WR_UNIQUE_FULL requests to slice 1, five per port in
+drawn orders with up to three ports accepted in one cycle, fill the general
+class while every requester keeps back its write data. The writes that
+received WR_GO hold their entries, and the rest are retried. The test then
+frees entries by sending held writes' data, one at a time for the first
+third of the retried writes, then two and then four at once. It frees the
+next batch only after the resends of the last one have received WR_GO, so
+the grants on their way are exactly those of the batch, and they must go to
+the ports of the oldest retried requests. An entry is taken as free from
+the cycle in which its write's COMP reaches the port. The fixed delay from
+that cycle to the grant's arrival is the smallest one seen with one entry
+freed. A cycle counts against the bound when a freed entry has waited
+longer than the fixed delay with no grant arriving. For each retried
+request the counts are summed over the grants up to its own and compared
+with 2(k + 1). All ports keep RSP out ready high, so the grant can always
+be sent.
+
+The figure rests on three assumptions. The entry is free by the cycle in
+which its COMP reaches the port, a COMP and a CRD_GRANT of one slice take
+equal times through the fabric, and the reservation queue has room for four
+reservations. The EVICT class and grants to both classes at once are not
+measured. The runs of ``make test TESTS=grant_bound`` on the RTL of commit
+141127c are given in the following table.
+
+=================  =======  =======  ===========  =====================  ======
+Simulator          Retried  k        Fixed delay  Worst sum, bound       Result
+=================  =======  =======  ===========  =====================  ======
+Verilator          30       0 to 29  4 cycles     0, 2 cycles (k = 0)    passes
+Second simulator   30       0 to 29  4 cycles     0, 2 cycles (k = 0)    passes
+=================  =======  =======  ===========  =====================  ======
+
+Every grant arrived at the fixed delay after its COMP, in the batches of one,
+two and four freed entries alike, so no cycle counted against the bound. A
+class held back by the same number of cycles at every grant would be taken
+into the fixed delay, and only the batches of two and four could show it.
+
+The counts of the grant checker in the tests that fill the tracker, run with
+``make test`` on the same RTL, are given in the following table. Both
+simulators gave the same counts, and every run passed. Rule 3 is reached only when a port's next message of the
+slice follows a grant of a younger request elsewhere, which these tests
+give a few dozen times at most.
+
+====================  ======  ====================  ===============  ============
+Test                  Grants  Older requests found  Later messages   RETRY orders
+                              granted (rule 3)      checked          checked
+====================  ======  ====================  ===============  ============
+rand_tracker_full     2,891   282                   19               172
+rand_large            1,686   219                   64               156
+rand_same_set         866     10                    1                51
+dr2_fair_background   5,616   234                   2                187
+grant_bound           30      0                     0                7
+====================  ======  ====================  ===============  ============
+
+A copy of the same RTL was run with a fault in the retry FIFO, which skips
+the second-oldest retried request of a class whenever three or more wait,
+so that its grant goes to the third-oldest. The results are given in the
+following table. fair_one_line passes on the fault in the second
+simulator, because it does not retry. The tracker's own grant order
+assertion fires first in each failing run, and Verilator stops there unless
+its error limit is raised (``+verilator+error+limit+1000``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Test
+     - Second simulator
+     - Verilator, error limit raised
+   * - grant_bound
+     - Fails at cycle 790 on its own order check, grant 1 went to port 4
+       where port 10 was expected
+     - The same
+   * - rand_tracker_full
+     - Fails at cycle 657 on rule 3 of the grant checker, a RETRY at port
+       4 ahead of the grant of an older request of slice 0
+     - The same
+   * - dr2_fair_background
+     - Fails at cycle 651 on rule 3 of the grant checker, at port 0
+     - Not run
 
 ============
 Random tests
