@@ -899,6 +899,14 @@ dr2_fair_background   5,616   234                   2                187
 grant_bound           30      0                     0                7
 ====================  ======  ====================  ===============  ============
 
+The checker also passed in both simulators in smoke_read, fair_one_line,
+dt_failed, perr_request, perr_message, err_protocol, rst_mid_traffic,
+rand_reset, rand_io_mix, rand_coherence, rand_one_line, rand_backpressure,
+rand_errors, rand_atomics, rand_slow_writes, mem_reads_general_pool,
+binv_pool_full, dr5_binv_full_sets, bw_slc_hit and request_all_slices, and
+in fair_one_line_atomic in the second simulator. The other top-level tests
+have not yet been run with it.
+
 A copy of the same RTL was run with a fault in the retry FIFO, which skips
 the second-oldest retried request of a class whenever three or more wait,
 so that its grant goes to the third-oldest. The results are given in the
@@ -924,7 +932,7 @@ its error limit is raised (``+verilator+error+limit+1000``).
      - The same
    * - dr2_fair_background
      - Fails at cycle 651 on rule 3 of the grant checker, at port 0
-     - Not run
+     - The same
 
 ============
 Random tests
