@@ -164,11 +164,10 @@ module lhn_trk_chain_formal
   for (genvar slot = 0; slot < ACTIVE; slot++) begin : g_slot
     localparam int unsigned Entry = slot_entry(slot);
 
-    lhn_trk_entry #(
-        .INDEX(Entry)
-    ) u_entry (
+    lhn_trk_entry u_entry (
         .clk              (clk),
         .rst_n            (rst_n),
+        .trk_entry_index  (ENTRY_WIDTH'(Entry)),
         .take_en          (take_en[Entry]),
         .take_req         (take_req),
         .take_way_valid   (take_way_valid),

@@ -236,11 +236,10 @@ module lhn_tracker
   assign ack_entry = fab_trk_ack.rsp.htid[ENTRY_WIDTH-1:0];
 
   for (genvar index = 0; index < NUM_ENTRIES; index++) begin : g_entry
-    lhn_trk_entry #(
-        .INDEX(index)
-    ) u_entry (
+    lhn_trk_entry u_entry (
         .clk              (clk),
         .rst_n            (rst_n),
+        .trk_entry_index  (ENTRY_WIDTH'(index)),
         .take_en          (take_en[index]),
         .take_req         (take_req),
         .take_way_valid   (take_way_valid),

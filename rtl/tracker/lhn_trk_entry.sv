@@ -6,11 +6,10 @@
 module lhn_trk_entry
   import lhn_pkg::*;
   import lhn_trk_pkg::*;
-#(
-    parameter int unsigned INDEX = 0
-) (
-    input logic clk,
-    input logic rst_n,
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [ENTRY_WIDTH-1:0] trk_entry_index,
 
     // Allocation and reservation
     input logic                                 take_en,
@@ -77,8 +76,6 @@ module lhn_trk_entry
     output lhn_trk_view_t view,
     output logic          snoop_error
 );
-
-  localparam logic [ENTRY_WIDTH-1:0] Index = ENTRY_WIDTH'(INDEX);
 
   // Seen-event bits, one per wake source
   localparam int unsigned SeenFreed = 0;
@@ -203,15 +200,15 @@ module lhn_trk_entry
   // Event decode
   // ---------------------------------------------------------------------------
 
-  assign result_hit = result_valid && (result.entry == Index);
-  assign snp_hit    = snp_done_valid && (snp_done_entry == Index);
-  assign ack_hit    = ack_valid && (ack_entry == Index);
-  assign da_rd_hit  = da_rd_done_valid && (da_rd_done_entry == Index);
-  assign da_out_hit = da_out_done_valid && (da_out_done_entry == Index);
-  assign mem_rd_hit = mem_rd_done_valid && (mem_rd_done_entry == Index);
-  assign da_wr_hit  = da_wr_done_valid && (da_wr_done_entry == Index);
-  assign mem_wr_hit = mem_wr_done_valid && (mem_wr_done_entry == Index);
-  assign beat_hit   = beat_valid && (beat_entry == Index);
+  assign result_hit = result_valid && (result.entry == trk_entry_index);
+  assign snp_hit    = snp_done_valid && (snp_done_entry == trk_entry_index);
+  assign ack_hit    = ack_valid && (ack_entry == trk_entry_index);
+  assign da_rd_hit  = da_rd_done_valid && (da_rd_done_entry == trk_entry_index);
+  assign da_out_hit = da_out_done_valid && (da_out_done_entry == trk_entry_index);
+  assign mem_rd_hit = mem_rd_done_valid && (mem_rd_done_entry == trk_entry_index);
+  assign da_wr_hit  = da_wr_done_valid && (da_wr_done_entry == trk_entry_index);
+  assign mem_wr_hit = mem_wr_done_valid && (mem_wr_done_entry == trk_entry_index);
+  assign beat_hit   = beat_valid && (beat_entry == trk_entry_index);
 
   assign event_now[SeenFreed] = event_entry_freed;
   assign event_now[SeenBinv]  = event_binv_freed;
