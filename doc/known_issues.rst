@@ -92,8 +92,11 @@ each.
        cache of the second simulator (every test had compiled its bench
        again), 4,000 cycles in the second simulator for the two 20,000-cycle
        regression seeds, and ``-Og`` builds of five unit benches. The
-       second simulator's top-level runs are the largest part left, about
-       50 s of CPU time each, most of it idle cycles of directed tests. The
+       second simulator's top-level runs are the largest part left. Its 102
+       directed top-level tests took 929 s and 1,235 s of CPU time in two
+       runs on 8 cores, 9 s and 12 s each on average, and none of them runs
+       idle after its sequence (Lisburn-HN Verification Plan, measured
+       time). The
        two tracker proofs added to ``make formal`` since, with the
        invariants of the chain harness, add about 65 s of process time to
        the formal stage, from one run on a loaded machine. The five port
@@ -109,9 +112,10 @@ each.
        clang took 254 s of CPU time for the first 32 files of the top-level
        bench against 348 s for gcc 14, and ran three tests 5 to 20 % faster,
        but the full list was never run with it, so the build stays on gcc
-       14. Most of the top-level bench's C++ is the tracker entry, whose
-       index parameter has its code emitted once for each of the 64 entries
-       of each slice.
+       14. The tracker entry now takes its index as an input rather than a
+       parameter, which left the top-level bench's C++ (165.4 MB) and its
+       build time as they were, because Verilator inlines the entry either
+       way. The 2-core run of the tree as shipped is still to be made.
    * - 4
      - The formal proofs run at small sizes, and prove the tracker's line
        chains at 3 entries and the I/O write unit with increasing bursts only

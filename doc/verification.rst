@@ -1957,7 +1957,8 @@ under a lock before its first run, and the second simulator keeps each
 compiled bench in a cache under ``build/sim``. The test script makes the
 cache folder before the runs, because the simulator makes only the last
 folder of the path and otherwise compiles the bench again for every test
-without a message. The Verilator builds are queued
+without a message. Runs of one bench that start together before its
+first compile has ended each compile it. The Verilator builds are queued
 first, the bench with the most tests ahead because the top-level bench takes
 the longest to build. The runs in the second simulator come next and the
 Verilator runs last, each group with the random tests ahead, so that no run
@@ -2033,17 +2034,24 @@ The Verilator build options are given in the following table.
        they are arguments of a call that suspends, which aborts class-based
        tests with ``free(): invalid pointer``.
 
-Most of the generated C++ of the top-level bench is the tracker entry, because
-Verilator emits separate code for each of its 256 instances. Building the
-slice and the requester port once each as hierarchical blocks would avoid
-that, but Verilator 5.052 refuses it. A hierarchical block is built from every
-file of the bench, the testbench package included, and Verilator builds no
-block from files that hold delays (``--lib-create with --timing and
-delays``). The requester port's unit bench, whose files hold no delays, built
-and passed with the port as a hierarchical block, with the same coverage
-points as the flat build. The options ``--x-assign fast``, ``--x-initial
-fast`` and ``-fno-inline`` were tried and change the size by about a tenth or
-less.
+The tracker entry takes its index as a constant input, tied at each
+instance, rather than as a parameter. Verilator inlines the entry into the
+slice either way, so the slice's code holds one copy of the entry for each of
+its 64 entries, shared by the four slices, and the generated C++ of the
+top-level bench kept its size (220 files, 165.4 MB). These copies are about
+18 MB of it. With the entry kept as a module (``no_inline``), the slice's
+code shrank from 79.2 MB to 61.0 MB, but Verilator 5.052 still emitted the
+entry's functions once per instance (1,288 functions, most of them reading
+the signals of their own tracker directly), and the C++ grew to 167.9 MB in
+239 files, so the entry stays inlined. Building the slice and the
+requester port once each as hierarchical blocks would share their code, but
+Verilator 5.052 refuses it. A hierarchical block is built from every file of
+the bench, the testbench package included, and Verilator builds no block
+from files that hold delays (``--lib-create with --timing and delays``). The
+requester port's unit bench, whose files hold no delays, built and passed
+with the port as a hierarchical block, with the same coverage points as the
+flat build. The options ``--x-assign fast``, ``--x-initial fast`` and
+``-fno-inline`` were tried and change the size by about a tenth or less.
 
 In two-state simulation an asynchronous reset acts on its edge alone. The
 reset synchronizer's last flop can start low from its random value, and the
@@ -2427,9 +2435,81 @@ rand_large, 2,000 cycles                   88 s
 rand_io_mix on seed 1001, 20,000 cycles    177 s
 =========================================  ===========
 
-Every Verilator bench is built once per run, and the second simulator
-compiles each bench once into its cache. Before the cache folder was made by
-the test script, the second simulator compiled the bench for every test,
-because the folder above the cache did not exist. The mutants run in the
-second simulator, and lint and the elaboration check build no bench, so no
-bench is built twice. ``make coverage`` reads the data of the test stage.
+Tracker entry index
+~~~~~~~~~~~~~~~~~~~
+
+The tracker entry's index input replaced its index parameter in commit
+f26c23b. The effect on the top-level bench was measured by ``make test
+SIM=verilator`` with smoke_read and dt_reads on the commit before (141127c)
+and on f26c23b, each build with 2 compile jobs and a private empty compile
+cache, without coverage, on 8 cores at a load average of 17 to 25.
+The results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Job
+     - Index parameter (141127c)
+     - Index input (f26c23b)
+   * - Top-level bench build, CPU time
+     - 957 s
+     - 848 s
+   * - Generated C++ and headers
+     - 220 files, 165.4 MB
+     - 220 files, 165.4 MB
+   * - smoke_read in Verilator, CPU time
+     - 1.2 s
+     - 1.3 s
+   * - dt_reads in Verilator, CPU time
+     - 8.3 s
+     - 7.9 s
+   * - ``make synth TOP=lhn_tracker``
+     - 135,703 cells, 17,424 registers, 23,057.7 um2, 72.2 ps slack
+     - The same, with an identical netlist
+
+The generated C++ differs only in the order of its declarations, because
+Verilator inlines the entry in both cases, and the bench's executable has the
+same size. The difference in build time is within the spread of builds on a
+loaded machine. No gain in the second simulator is claimed either. The 102
+directed top-level tests took 929 s of CPU time on commit 141127c and 705 s
+on commit f26c23b, in two runs of ``make test`` in the second simulator with 2
+jobs at load averages of 8 to 20, but single tests varied up to fourfold
+between runs of the same commit (dt_binv took 5.9 s to 28 s on 141127c and
+6 s to 10 s on f26c23b).
+
+Directed test length
+~~~~~~~~~~~~~~~~~~~~
+
+A directed top-level test ends in ``end_test``. It stops new traffic and
+waits until no transaction is open at any requester port, the I/O port, the
+APB port or a memory port, and 4 cycles more, then runs the final read-back
+and the checks of the reference model. The 102 directed tests of the
+top-level list (those not named ``rand_*``) were run by ``make test`` in the
+second simulator on a copy of commit 141127c that counted the cycles in which the testbench had
+nothing open. Every test passed. They took 1,235 s of CPU time and 485,710
+cycles in all, 12 s on average and 66 s at most (reg_inject). After the
+initialization of 533 cycles the testbench had nothing open in 15.9 % of the
+cycles, most of them while the block ran a maintenance walk or a register
+sequence that the test polls (dt_maint, reg_maint, reg_inject, reg_irq). No
+test has idle cycles after its sequence, so ending a test at its first quiet
+cycle gains nothing, and the tests end as before. The longest quiet stretch
+outside a reset was 1,962 cycles, where cc_wb_cross_once_clean waits 2,000
+cycles for a clean walk to finish. The ends of the tests, from the wait
+for quiet through the final read-back, took 40,525 of the cycles.
+
+Builds per run
+~~~~~~~~~~~~~~
+
+Every Verilator bench is built once per run, under its own lock. tb_ram is
+built from two file lists, because its two tests check the behavioural RAM
+and the macro wrapper. The second simulator compiles each bench into its
+cache, which the test script makes before the runs, but runs of one bench
+that start together before the first compile has ended each compile the
+bench. Two smoke_read runs started together with an empty cache took 6.6 s
+and 7.0 s of CPU time, against 3.3 s for a run from the cache. This costs at
+most one compile per extra job at the start of each bench, about 3.5 s for
+the top-level bench, and was left as it is, because only a lock that holds
+the other runs of the bench for the whole first run would avoid it. The
+mutants run in the second simulator, lint and the elaboration check build no
+bench, and ``make coverage`` reads the data of the test stage.
