@@ -309,7 +309,9 @@ P4     Write the SF, tag and pseudo-LRU arrays, issue the actions and return
        the result
 =====  =======================================================================
 
-A lookup's result is back within five cycles of its issue. Every pass
+A lookup's result is back within five cycles of its issue. A data array
+read issued at P4 is queued at its bank and, when the bank is idle, takes
+the bank's stage register in the P4 cycle itself (see Data path). Every pass
 reserves its bank's write cycle at P4, and a later pass whose P1 read would
 fall in that cycle waits. A pass whose set has an older pass in flight that
 has not yet recorded its way also waits (set-hazard check). A pass that
@@ -399,6 +401,67 @@ merges and re-encodes them, and full words are written directly. An
 uncorrectable word is returned poisoned and counted. Requests to one bank
 are served in order, so a victim read always precedes a later fill of the
 same way.
+
+Each bank has a read queue of four lines and a write queue of two beats,
+tagged with their arrival order, and the older head is served first. One
+read slot and one write slot per cycle are shared by the banks, so the
+array reads one beat per cycle into one correction stage. Between the
+shared logic and the macros every path runs from register to register. Each
+bank has its own stage register for the macros' enable, write enable, lane
+mask, row and write code word, and its own read data register, both placed
+with the bank, and no bank-select logic sits between these registers and
+the macro pins. The steps of one access are given in the following table,
+counted from the cycle S in which the access takes its slot.
+
+=====  =======================================================================
+Cycle  Work
+=====  =======================================================================
+S      The read or write slot picks a bank. The bank's stage register takes
+       the row and enables, and for a write the code word that the bank
+       encodes from its own write queue head. A read puts its destination,
+       entry, line and beat into the shared read stages.
+S+1    The bank's macros are accessed from the stage register alone.
+S+2    The bank's read data register takes the macro output.
+S+3    The read data register of the read's bank is selected and corrected.
+       A beat for a requester enters the output FIFO, and any other beat
+       the stage-two register. ECC events are captured.
+S+4    The beat is at the output FIFO head, or is written into the line
+       buffer or write-back buffer slot. A merge is encoded in the bank and
+       takes the write slot of that cycle.
+=====  =======================================================================
+
+A read is started from its queue head the cycle after it was queued, at the
+earliest. A read that finds both queues of its bank empty while no queue
+head asks for the read slot takes the slot in the cycle it arrives from the
+pipeline (direct start). Its beat 0 then enters the bank's stage register
+at once, and the line is queued as usual with beat 0 marked done, so its
+beat 1 takes the slot from the queue head in a later cycle. Only the stage
+register's enables depend on the arriving request, because the row of an
+empty bank is always taken from the pipeline's request. A direct start
+cannot pass an older access of its bank, which has none in its queues.
+
+A read and a write never take one bank's stage register in the same cycle.
+The write slot serves a bank only when its head is a write, the read slot
+only when its head is a read, and a direct start only when both of its
+queues are empty. A masked write first takes the read slot for its beat,
+which holds the bank until the merged beat is written four cycles later.
+The bank's other queue heads wait meanwhile, and the merged write takes
+the write slot ahead of direct writes, which are blocked for that cycle. A
+read queued behind the masked write is therefore started only after the
+merge has taken the bank's stage register, and it reads the merged beat.
+Every access passes through the stage register, so the order of the macro
+accesses of one bank is that of its slots.
+
+A beat for a requester is started only when the output FIFO of six beats
+has room for it and for every requester beat still in the read stages
+(three at most), so the correction stage never stalls. Write done is
+reported the cycle after a line's last beat took the write slot, in the
+cycle of its macro write, so a read that the tracker starts afterwards
+cannot reach the bank ahead of that write. The stage and read data
+registers' valid bits are reset, so an access in flight at reset writes
+nothing and is not delivered. Error injection corrupts the lowest written
+lane of the next write that takes a stage register after the injection is
+armed.
 
 The poison bit is a data bit of the code, so a single-bit error anywhere in
 the code word, the poison bit included, is corrected and a poisoned word
@@ -621,9 +684,12 @@ Step                                                                 Cycles
 Port ingress and fabric REQ                                          4
 Tracker CAM and allocation                                           2
 Pipeline issue, SF and tag read, ECC, compare, decision              4
-Data array read and correction                                       3
+Data array direct start and bank stage register                     1
+Data array macro read                                                1
+Data array read data register                                        1
+Data array correction into the output FIFO                           1
 Slice DAT out, fabric, port egress                                   4
-Total                                                                17
+Total                                                                18
 ===================================================================  ======
 
 The forward path is budgeted in the following table against the 8-cycle
