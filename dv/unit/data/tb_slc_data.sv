@@ -40,6 +40,7 @@ module tb_slc_data;
   int unsigned ready_pct;
   int unsigned read_pct;
   int unsigned write_pct;
+  int          stall_bank;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -47,6 +48,7 @@ module tb_slc_data;
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("read_pct=%d", read_pct)) read_pct = 45;
     if (!$value$plusargs("write_pct=%d", write_pct)) write_pct = 45;
+    if (!$value$plusargs("stall_bank=%d", stall_bank)) stall_bank = -1;
   end
 
   logic [63:0] rng_q;
@@ -309,6 +311,7 @@ module tb_slc_data;
   bit                                   slot_busy        [Slots];
   int                                   slot_id          [Slots];
   int                                   write_id_line    [  Ids];
+  int                                   id_bank          [  Ids];
 
   longint unsigned                      cycle;
   longint unsigned                      last_progress;
@@ -324,10 +327,42 @@ module tb_slc_data;
   longint unsigned                      latency_start;
   int                                   latency_measured;
 
+  // Bank stall: requester reads of one bank wait out long stretches of DAT
+  // out back-pressure, while reads and writes of the other banks go on
+  bit                                   stall_on;
+  int unsigned                          stall_left;
+  int unsigned                          stall_windows;
+  int unsigned                          stall_other_done;
+  int unsigned                          stall_bank_waits;
+
   task automatic fail(input string message);
     errors++;
     $error("%0d: %s", cycle, message);
   endtask
+
+  function automatic bit stalled_bank_waiting();
+    for (int id = 0; id < Ids; id++) begin
+      if (id_busy[id] && (id_kind[id] == KIND_PORT) && (id_bank[id] == stall_bank)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic count_other_bank(input int id);
+    if ((stall_bank >= 0) && (stall_left != 0) && (id_bank[id] != stall_bank) &&
+        stalled_bank_waiting()) begin
+      stall_other_done++;
+    end
+  endtask
+
+  // A line of the stalled bank or of another bank, for the stall test
+  function automatic int pick_line(input bit in_stalled_bank);
+    int line;
+    for (int tries = 0; tries < 64; tries++) begin
+      line = below(Lines);
+      if ((int'(line_set[line][BANK_WIDTH-1:0]) == stall_bank) == in_stalled_bank) return line;
+    end
+    return line;
+  endfunction
 
   function automatic int free_id();
     int free[$];
@@ -447,6 +482,7 @@ module tb_slc_data;
       if (!id_busy[id] || (id_kind[id] != KIND_BUF) || (id_beats[id] != BEATS_PER_LINE)) begin
         fail($sformatf("read done for id %0d before its beats", id));
       end
+      count_other_bank(id);
       id_busy[id] = 1'b0;
       reads_done++;
       last_progress = cycle;
@@ -465,6 +501,7 @@ module tb_slc_data;
         compare_beat(id, da_mem_wbb.beat, da_mem_wbb.data, da_mem_wbb.poison, "write-back");
         id_beats[id]++;
         if (id_beats[id] == BEATS_PER_LINE) begin
+          count_other_bank(id);
           id_busy[id]     = 1'b0;
           slot_busy[slot] = 1'b0;
           reads_done++;
@@ -479,6 +516,7 @@ module tb_slc_data;
       if (!id_busy[id] || (write_id_line[id] < 0) || (id_beats[id] != BEATS_PER_LINE)) begin
         fail($sformatf("write done for id %0d without its line", id));
       end
+      count_other_bank(id);
       id_busy[id]       = 1'b0;
       write_id_line[id] = -1;
       writes_done++;
@@ -581,6 +619,7 @@ module tb_slc_data;
     id_busy[id]       = 1'b1;
     id_beats[id]      = 0;
     write_id_line[id] = line;
+    id_bank[id]       = int'(line_set[line][BANK_WIDTH-1:0]);
     write_next        = make_beat(line, id, 0, mode);
     writes_issued++;
   endtask
@@ -590,6 +629,17 @@ module tb_slc_data;
   task automatic drive_inputs(input bit allow_reads, input bit allow_writes, input int force_mode);
     pipe_da_req_valid <= 1'b0;
     dout_da_ready     <= chance(ready_pct);
+    if (stall_on) begin
+      if (stall_left != 0) begin
+        stall_left--;
+        dout_da_ready <= 1'b0;
+        if (stalled_bank_waiting()) stall_bank_waits++;
+      end else if (chance(4)) begin
+        stall_left = 20 + below(60);
+        stall_windows++;
+        dout_da_ready <= 1'b0;
+      end
+    end
 
     // Reads only while space was advertised, which the design sees one cycle later
     if (allow_reads && da_pipe_space && chance(read_pct)) begin
@@ -597,6 +647,7 @@ module tb_slc_data;
       int line;
       id   = free_id();
       line = (read_force_line >= 0) ? read_force_line : below(Lines);
+      if ((stall_bank >= 0) && (read_force_line < 0)) line = pick_line(chance(25));
       if (id >= 0) begin
         lhn_da_req_t req;
         int          slot;
@@ -618,6 +669,13 @@ module tb_slc_data;
           default: req.dest = (slot >= 0) ? DEST_WBB : DEST_BUF;
         endcase
         if ((latency_id == -2) || (read_force_line >= 0)) req.dest = DEST_PORT;
+        if ((stall_bank >= 0) && (latency_id != -2) && (read_force_line < 0)) begin
+          if (int'(line_set[line][BANK_WIDTH-1:0]) == stall_bank) begin
+            req.dest = DEST_PORT;
+          end else if (req.dest == DEST_PORT) begin
+            req.dest = DEST_BUF;
+          end
+        end
         if (req.dest == DEST_WBB) begin
           req.wbb_slot    = WBB_SLOT_WIDTH'(slot);
           slot_busy[slot] = 1'b1;
@@ -626,6 +684,7 @@ module tb_slc_data;
         id_busy[id] = 1'b1;
         id_kind[id] = (req.dest == DEST_PORT) ? KIND_PORT : ((req.dest == DEST_BUF) ? KIND_BUF : KIND_WBB);
         id_port[id] = req.port;
+        id_bank[id] = int'(line_set[line][BANK_WIDTH-1:0]);
         snapshot(id, line);
         pipe_da_req_valid <= 1'b1;
         pipe_da_req       <= req;
@@ -644,9 +703,15 @@ module tb_slc_data;
       trk_da_wr_valid <= chance(70);
       trk_da_wr       <= write_next;
     end else if (allow_writes && chance(write_pct) && (free_id() >= 0)) begin
+      int line;
       write_mode = (force_mode >= 0) ? force_mode : below(5);
+      line = below(Lines);
+      if ((stall_bank >= 0) && (force_mode < 0)) begin
+        line = pick_line(chance(50));
+        if (int'(line_set[line][BANK_WIDTH-1:0]) == stall_bank) write_mode = 2 + below(2);
+      end
       if ((write_mode == 2) || (write_mode == 3)) merges++;
-      start_write(below(Lines), free_id(), write_mode);
+      start_write(line, free_id(), write_mode);
       trk_da_wr_valid <= chance(70);
       trk_da_wr       <= write_next;
     end else begin
@@ -979,9 +1044,15 @@ module tb_slc_data;
     write_mode        = 0;
     latency_id        = -1;
     latency_measured  = -1;
+    stall_on          = 1'b0;
+    stall_left        = 0;
+    stall_windows     = 0;
+    stall_other_done  = 0;
+    stall_bank_waits  = 0;
     for (int id = 0; id < Ids; id++) begin
       id_busy[id]       = 1'b0;
       write_id_line[id] = -1;
+      id_bank[id]       = -1;
     end
     for (int slot = 0; slot < Slots; slot++) begin
       slot_busy[slot] = 1'b0;
@@ -1040,10 +1111,19 @@ module tb_slc_data;
     // Random reads and masked writes under output back-pressure
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("read_pct=%d", read_pct)) read_pct = 45;
+    stall_on = stall_bank >= 0;
     for (int op = 0; op < ops_total; op++) begin
       step(1'b1, 1'b1, -1);
     end
+    stall_on   = 1'b0;
+    stall_left = 0;
     drain();
+    if (stall_bank >= 0) begin
+      $display("tb_slc_data: bank %0d stalled in %0d windows, %0d cycles with its reads waiting, %0d lines of other banks done meanwhile",
+               stall_bank, stall_windows, stall_bank_waits, stall_other_done);
+      if ((stall_windows == 0) || (stall_bank_waits == 0)) fail("the bank stall was never set up");
+      if (stall_other_done == 0) fail("no other bank completed a line while the stalled bank waited");
+    end
 
     // Injected single and double errors, then reads and merges over them
     for (int round = 0; round < 16; round++) begin
