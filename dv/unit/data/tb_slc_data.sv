@@ -1017,6 +1017,54 @@ module tb_slc_data;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Reset in flight
+  // ---------------------------------------------------------------------------
+
+  // Reset is asserted while reads and writes are in the array. Nothing may come
+  // out after it, and whole lines written afterwards must read back.
+  task automatic reset_in_flight();
+    int unsigned reads_before;
+    int unsigned saved_write_pct;
+    saved_write_pct = write_pct;
+    ready_pct       = 100;
+    read_pct        = 100;
+    write_pct       = 60;
+    reads_before    = reads_issued;
+    while (reads_issued < reads_before + 4) step(1'b1, 1'b1, -1);
+    repeat (below(4)) step(1'b1, 1'b1, -1);
+
+    rst_n             <= 1'b0;
+    pipe_da_req_valid <= 1'b0;
+    trk_da_wr_valid   <= 1'b0;
+    for (int id = 0; id < Ids; id++) begin
+      id_busy[id]       = 1'b0;
+      write_id_line[id] = -1;
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_busy[slot] = 1'b0;
+    end
+    write_id    = -1;
+    write_taken = 1'b0;
+    event_expect.delete();
+    repeat (3) step(1'b0, 1'b0, -1);
+    rst_n <= 1'b1;
+    repeat (16) step(1'b0, 1'b0, -1);
+
+    for (int line = 0; line < Lines; line++) begin
+      write_line_now(line, 0);
+    end
+    drain();
+    for (int op = 0; op < 300; op++) begin
+      step(1'b1, 1'b0, -1);
+    end
+    drain();
+    if (event_expect.size() != 0)
+      fail($sformatf("%0d expected events never seen after reset", event_expect.size()));
+    write_pct = saved_write_pct;
+    $display("tb_slc_data: reset with reads in flight, %0d lines read back", reads_issued - reads_before);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
 
@@ -1230,6 +1278,7 @@ module tb_slc_data;
     codeword_sweep(1'b0);
     codeword_sweep(1'b1);
     multi_word_errors();
+    reset_in_flight();
 
     $display("tb_slc_data: %0d reads, %0d line writes, %0d masked, %0d poisoned beats, %0d events",
              reads_done, writes_done, merges, poisoned_beats, events_seen);
