@@ -136,10 +136,23 @@ module tb_slc_data;
   );
 
   // Tracker stand-in for the request fields of the entry named by an event
+  function automatic logic [PA_WIDTH-1:0] fill_addr(input int entry);
+    return PA_WIDTH'(64'h0000_5A00_0000 + 64'(entry) * 64);
+  endfunction
+
+  function automatic logic [PORT_ID_WIDTH-1:0] fill_port(input int entry);
+    return PORT_ID_WIDTH'(entry % NUM_PORTS);
+  endfunction
+
+  function automatic lhn_opcode_e fill_opcode(input int entry);
+    return lhn_opcode_e'(entry % 10);
+  endfunction
+
   always_comb begin
     trk_da_evt_fill        = '0;
-    trk_da_evt_fill.port   = PORT_ID_WIDTH'(int'(da_trk_evt_entry) % NUM_PORTS);
-    trk_da_evt_fill.opcode = lhn_opcode_e'(int'(da_trk_evt_entry) % 10);
+    trk_da_evt_fill.addr   = fill_addr(int'(da_trk_evt_entry));
+    trk_da_evt_fill.port   = fill_port(int'(da_trk_evt_entry));
+    trk_da_evt_fill.opcode = fill_opcode(int'(da_trk_evt_entry));
   end
 
   // ---------------------------------------------------------------------------
@@ -205,14 +218,16 @@ module tb_slc_data;
     logic [SLC_WAY_WIDTH-1:0]   way;
     logic [RAS_EXTRA_WIDTH-1:0] extra;
     logic [CodeCheckBits-1:0]   syndrome;
+    int                         entry;
   } event_t;
 
   event_t event_expect[$];
 
   // A beat read counts each word in error in its class and names the lowest
   // one. Injection inverts data bit 0, and bit 1 as well for a double error.
+  // The record names the entry that caused the read, a merge's write entry included
   task automatic expect_read_event(input int row, input logic [SLC_SET_WIDTH-1:0] set,
-                                   input logic [SLC_WAY_WIDTH-1:0] way);
+                                   input logic [SLC_WAY_WIDTH-1:0] way, input int entry);
     int singles;
     int doubles;
     singles = 0;
@@ -223,11 +238,11 @@ module tb_slc_data;
     end
     if (doubles != 0) begin
       event_expect.push_back('{ERR_DATA_UNCORR, set, way, RAS_EXTRA_WIDTH'(doubles - 1),
-                               code_syndrome(LaneBits'(3))});
+                               code_syndrome(LaneBits'(3)), entry});
     end
     if (singles != 0) begin
       event_expect.push_back('{ERR_DATA_CORR, set, way, RAS_EXTRA_WIDTH'(singles - 1),
-                               code_syndrome(LaneBits'(1))});
+                               code_syndrome(LaneBits'(1)), entry});
     end
   endtask
 
@@ -252,6 +267,13 @@ module tb_slc_data;
                        record.err_class, record.extra, record.syndrome, event_expect[found].extra,
                        event_expect[found].syndrome));
       end
+      if ((record.addr != fill_addr(event_expect[found].entry)) ||
+          (record.port != fill_port(event_expect[found].entry)) ||
+          (record.opcode != fill_opcode(event_expect[found].entry))) begin
+        fail($sformatf("event class %0d set %0d way %0d names addr %h port %0d opcode %0d, expected entry %0d",
+                       record.err_class, record.set, record.way, record.addr, record.port,
+                       record.opcode, event_expect[found].entry));
+      end
       event_expect.delete(found);
     end
   endtask
@@ -270,7 +292,7 @@ module tb_slc_data;
       any[word]  = |covered[word*8+:8];
     end
     merge = (any & ~full) != '0;
-    if (merge) expect_read_event(row, beat.set, beat.way);
+    if (merge) expect_read_event(row, beat.set, beat.way, int'(beat.entry));
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
       bit old_bad;
       old_bad = model_poison[row][word] || (model_inject[row][word] == INJ_DOUBLE);
@@ -393,7 +415,7 @@ module tb_slc_data;
           id_known[id][beat][word]  = 1'b0;
         end
       end
-      expect_read_event(row, line_set[line], line_way[line]);
+      expect_read_event(row, line_set[line], line_way[line], id);
     end
     id_beats[id] = 0;
   endtask
