@@ -1,1 +1,2 @@
+rtl/data/lhn_slc_data_code.sv
 rtl/data/lhn_slc_data.sv

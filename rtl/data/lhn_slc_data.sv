@@ -55,7 +55,7 @@ module lhn_slc_data
   localparam int unsigned BankRows = 1 << RowWidth;
   localparam int unsigned ReadDepth = 4;
   localparam int unsigned WriteDepth = 2;
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutDepth = 6;
   localparam int unsigned OrderWidth = 4;
   localparam int unsigned ReadCountW = $clog2(ReadDepth + 1);
   localparam int unsigned WriteCountW = $clog2(WriteDepth + 1);
@@ -99,10 +99,10 @@ module lhn_slc_data
   } read_op_t;
 
   typedef enum logic [1:0] {
-    S2_BUF = 2'd0,
-    S2_WBB = 2'd1,
-    S2_RMW = 2'd2
-  } s2_kind_e;
+    D_BUF = 2'd0,
+    D_WBB = 2'd1,
+    D_RMW = 2'd2
+  } d_kind_e;
 
   localparam int unsigned ReadSlotWidth = $bits(read_slot_t);
   localparam int unsigned WriteSlotWidth = $bits(write_slot_t);
@@ -145,11 +145,11 @@ module lhn_slc_data
   assign da_trk_wr_ready = !write_in_full_bank[write_in_bank];
 
   // ---------------------------------------------------------------------------
-  // Bank queues
+  // Bank queues, stage registers and macros
   // ---------------------------------------------------------------------------
 
-  read_slot_t                        read_head      [NUM_BANKS];
-  write_slot_t                       write_head     [NUM_BANKS];
+  read_slot_t                        read_head       [NUM_BANKS];
+  write_slot_t                       write_head      [NUM_BANKS];
   logic        [      NUM_BANKS-1:0] read_valid;
   logic        [      NUM_BANKS-1:0] write_valid;
   logic        [      NUM_BANKS-1:0] read_pop;
@@ -157,43 +157,70 @@ module lhn_slc_data
   logic        [      NUM_BANKS-1:0] read_push;
   logic        [      NUM_BANKS-1:0] read_full;
   logic        [      NUM_BANKS-1:0] bank_has_space;
+  logic        [      NUM_BANKS-1:0] bank_idle;
   logic        [      NUM_BANKS-1:0] head_is_read;
   logic        [      NUM_BANKS-1:0] read_want;
   logic        [      NUM_BANKS-1:0] rmw_want;
   logic        [      NUM_BANKS-1:0] write_want;
+  logic        [      NUM_BANKS-1:0] direct_start;
   logic        [      NUM_BANKS-1:0] rmw_busy_q;
   logic        [      NUM_BANKS-1:0] read_beat_q;
-  logic        [       RowWidth-1:0] read_row       [NUM_BANKS];
-  logic        [BEAT_CODE_WIDTH-1:0] bank_read_data [NUM_BANKS];
+  logic        [      NUM_BANKS-1:0] inject_hit;
+  logic        [      NUM_BANKS-1:0] stage_enable_q;
+  logic        [      NUM_BANKS-1:0] stage_write_q;
+  logic        [      NUM_BANKS-1:0] read_pending_q;
+  logic        [BEAT_CODE_WIDTH-1:0] read_data_q     [NUM_BANKS];
+  logic        [       RowWidth-1:0] request_row;
   logic                              port_credit;
+  logic                              direct_ok;
 
   logic                              read_go;
   logic        [     BANK_WIDTH-1:0] read_bank;
   logic        [      NUM_BANKS-1:0] read_grant;
   logic                              write_go;
   logic        [     BANK_WIDTH-1:0] write_bank;
-  logic        [       RowWidth-1:0] write_row;
-  logic        [ WORDS_PER_BEAT-1:0] write_lanes;
-  logic        [BEAT_CODE_WIDTH-1:0] write_code;
   logic                              rmw_back;
+  logic        [     BANK_WIDTH-1:0] d_bank_q;
+  logic        [     DATA_WIDTH-1:0] d_data_q;
+  logic        [ WORDS_PER_BEAT-1:0] d_bad_q;
+  logic                              inject_armed_q;
+  logic                              inject_double_q;
+
+  assign request_row = row_of(pipe_da_req.set[SLC_SET_WIDTH-1:BANK_WIDTH], pipe_da_req.way, 1'b0);
+
+  // A request may start its first beat in its arrival cycle only where no queued read asks for
+  // the slot, and a requester beat also needs its place in the output FIFO
+  assign direct_ok = ((read_want | rmw_want) == '0) &&
+                     ((pipe_da_req.dest != DEST_PORT) || port_credit);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    logic        [    OrderWidth-1:0] order_q;
-    logic        [    OrderWidth-1:0] read_order;
-    logic        [    OrderWidth-1:0] write_order;
-    logic                             write_push;
-    logic                             write_ready;
-    logic                             read_ready;
-    logic        [ ReadSlotWidth-1:0] read_out;
-    logic        [WriteSlotWidth-1:0] write_out;
-    logic        [    ReadCountW-1:0] read_count;
-    logic        [   WriteCountW-1:0] write_count;
-    logic                             read_empty;
-    logic                             write_empty;
-    read_slot_t                       read_in;
-    write_slot_t                      write_in;
-    logic                             ram_read;
-    logic                             ram_write;
+    logic        [     OrderWidth-1:0] order_q;
+    logic        [     OrderWidth-1:0] read_order;
+    logic        [     OrderWidth-1:0] write_order;
+    logic                              write_push;
+    logic                              write_ready;
+    logic                              read_ready;
+    logic        [  ReadSlotWidth-1:0] read_out;
+    logic        [ WriteSlotWidth-1:0] write_out;
+    logic        [     ReadCountW-1:0] read_count;
+    logic        [    WriteCountW-1:0] write_count;
+    logic                              read_empty;
+    logic                              write_empty;
+    read_slot_t                        read_in;
+    write_slot_t                       write_in;
+    logic        [       RowWidth-1:0] head_row;
+    logic        [       RowWidth-1:0] write_row;
+    logic                              merge;
+    logic        [ WORDS_PER_BEAT-1:0] write_lanes;
+    logic        [ WORDS_PER_BEAT-1:0] inject_lane;
+    logic        [BEAT_CODE_WIDTH-1:0] write_code;
+    logic                              stage_read;
+    logic                              stage_load;
+    logic        [       RowWidth-1:0] stage_row_d;
+    logic        [       RowWidth-1:0] stage_row_q;
+    logic        [ WORDS_PER_BEAT-1:0] stage_mask_q;
+    logic        [BEAT_CODE_WIDTH-1:0] stage_code_q;
+    logic        [BEAT_CODE_WIDTH-1:0] ram_read_data;
 
     assign read_push[bank] = pipe_da_req_valid &&
                              (pipe_da_req.set[BANK_WIDTH-1:0] == BANK_WIDTH'(bank));
@@ -214,8 +241,7 @@ module lhn_slc_data
     assign read_in.req   = pipe_da_req;
     assign read_in.order = read_order;
 
-    // Both queues give their heads from output registers, where the bank's
-    // arrival order and the write path to the macros start
+    // Both queues give their heads from output registers
     lhn_fifo #(
         .WIDTH  (ReadSlotWidth),
         .DEPTH  (ReadDepth),
@@ -269,6 +295,7 @@ module lhn_slc_data
     assign read_head[bank] = read_slot_t'(read_out);
     assign write_head[bank] = write_slot_t'(write_out);
     assign bank_has_space[bank] = read_count <= ReadCountW'(SpaceLimit);
+    assign bank_idle[bank] = !read_valid[bank] && !write_valid[bank];
 
     // Head of the bank in arrival order
     assign head_is_read[bank] = read_valid[bank] && (!write_valid[bank] || order_older(
@@ -283,11 +310,18 @@ module lhn_slc_data
     assign write_want[bank] = !head_is_read[bank] && write_valid[bank] &&
                               (write_head[bank].partial == '0);
 
-    assign read_row[bank] = head_is_read[bank] ? row_of(
+    assign direct_start[bank] = read_push[bank] && bank_idle[bank] && direct_ok;
+
+    assign head_row = head_is_read[bank] ? row_of(
         read_head[bank].req.set[SLC_SET_WIDTH-1:BANK_WIDTH],
         read_head[bank].req.way,
         read_beat_q[bank]
     ) : row_of(
+        write_head[bank].set[SLC_SET_WIDTH-1:BANK_WIDTH],
+        write_head[bank].way,
+        write_head[bank].beat
+    );
+    assign write_row = row_of(
         write_head[bank].set[SLC_SET_WIDTH-1:BANK_WIDTH],
         write_head[bank].way,
         write_head[bank].beat
@@ -304,6 +338,8 @@ module lhn_slc_data
       end else begin
         if (read_grant[bank] && head_is_read[bank]) begin
           read_beat_q[bank] <= !read_beat_q[bank];
+        end else if (direct_start[bank]) begin
+          read_beat_q[bank] <= 1'b1;
         end
         if (read_grant[bank] && !head_is_read[bank]) begin
           rmw_busy_q[bank] <= 1'b1;
@@ -313,23 +349,77 @@ module lhn_slc_data
       end
     end
 
-    // Macros
-    assign ram_read  = read_grant[bank];
-    assign ram_write = write_pop[bank];
+    // Write code word, merged with the corrected beat of the bank's own read
+    assign merge            = rmw_back && (d_bank_q == BANK_WIDTH'(bank));
+    assign write_lanes      = merge ? '1 : write_head[bank].full;
 
+    // Only the lowest written lane is corrupted
+    assign inject_hit[bank] = inject_armed_q && write_pop[bank] && (write_lanes != '0);
+    assign inject_lane      = inject_hit[bank] ? (write_lanes & (~write_lanes + 1'b1)) : '0;
+
+    lhn_slc_data_code u_code (
+        .merge        (merge),
+        .data         (write_head[bank].data),
+        .covered      (write_head[bank].covered),
+        .full         (write_head[bank].full),
+        .partial      (write_head[bank].partial),
+        .poison       (write_head[bank].poison),
+        .old_data     (d_data_q),
+        .old_bad      (d_bad_q),
+        .inject_lane  (inject_lane),
+        .inject_double(inject_double_q),
+        .code         (write_code)
+    );
+
+    // Stage register. An idle bank always takes its row from the pipeline's request, so only
+    // the enables wait on the request's valid.
+    assign stage_read  = read_grant[bank] || direct_start[bank];
+    assign stage_load  = stage_read || write_pop[bank];
+    assign stage_row_d = write_pop[bank] ? write_row : (bank_idle[bank] ? request_row : head_row);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_enable_q[bank] <= 1'b0;
+        stage_write_q[bank]  <= 1'b0;
+        read_pending_q[bank] <= 1'b0;
+      end else begin
+        stage_enable_q[bank] <= stage_load;
+        stage_write_q[bank]  <= write_pop[bank];
+        read_pending_q[bank] <= stage_enable_q[bank] && !stage_write_q[bank];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_load) begin
+        stage_row_q <= stage_row_d;
+      end
+      if (write_pop[bank]) begin
+        stage_mask_q <= write_lanes;
+        stage_code_q <= write_code;
+      end
+    end
+
+    // Macros
     lhn_ram_sp #(
         .WIDTH     (BEAT_CODE_WIDTH),
         .DEPTH     (BankRows),
         .MASK_WIDTH(WORDS_PER_BEAT)
     ) u_ram (
         .clk         (clk),
-        .enable      (ram_read || ram_write),
-        .write_enable(ram_write),
-        .write_mask  (write_lanes),
-        .address     (ram_write ? write_row : read_row[bank]),
-        .write_data  (write_code),
-        .read_data   (bank_read_data[bank])
+        .enable      (stage_enable_q[bank]),
+        .write_enable(stage_write_q[bank]),
+        .write_mask  (stage_mask_q),
+        .address     (stage_row_q),
+        .write_data  (stage_code_q),
+        .read_data   (ram_read_data)
     );
+
+    // Read data register
+    always_ff @(posedge clk) begin
+      if (read_pending_q[bank]) begin
+        read_data_q[bank] <= ram_read_data;
+      end
+    end
   end
 
   assign da_pipe_space = &bank_has_space;
@@ -362,7 +452,7 @@ module lhn_slc_data
       .grant_index(read_bank)
   );
 
-  // A read-modify-write takes the write slot two cycles after its read, ahead of direct writes
+  // A read-modify-write takes the write slot four cycles after its read, ahead of direct writes
   lhn_rr_arb #(
       .N(NUM_BANKS)
   ) u_write_arb (
@@ -375,22 +465,33 @@ module lhn_slc_data
       .grant_index(write_grant_index)
   );
 
+  assign write_go   = rmw_back || write_grant_valid;
+  assign write_bank = rmw_back ? d_bank_q : write_grant_index;
+
   // ---------------------------------------------------------------------------
-  // Stage 1: array output and correction
+  // Read stages: macro, read data register, correction
   // ---------------------------------------------------------------------------
 
-  logic                                                 s1_valid_q;
-  read_op_t                                             s1_op_q;
+  logic                                                 read_start;
   read_op_t                                             read_op;
-  logic     [BEAT_CODE_WIDTH-1:0]                       s1_code;
-  logic     [ WORDS_PER_BEAT-1:0][      WORD_WIDTH-1:0] s1_data;
-  logic     [ WORDS_PER_BEAT-1:0]                       s1_single;
-  logic     [ WORDS_PER_BEAT-1:0]                       s1_double;
-  logic     [ WORDS_PER_BEAT-1:0]                       s1_poisoned;
-  logic     [ WORDS_PER_BEAT-1:0]                       s1_bad;
-  logic     [ WORDS_PER_BEAT-1:0][WORD_CHECK_WIDTH-1:0] s1_syndrome;
-  logic                                                 s1_to_port;
+  logic                                                 m_valid_q;
+  logic                                                 r_valid_q;
+  logic                                                 c_valid_q;
+  read_op_t                                             m_op_q;
+  read_op_t                                             r_op_q;
+  read_op_t                                             c_op_q;
+  logic     [BEAT_CODE_WIDTH-1:0]                       c_code;
+  logic     [ WORDS_PER_BEAT-1:0][      WORD_WIDTH-1:0] c_data;
+  logic     [ WORDS_PER_BEAT-1:0]                       c_single;
+  logic     [ WORDS_PER_BEAT-1:0]                       c_double;
+  logic     [ WORDS_PER_BEAT-1:0]                       c_poisoned;
+  logic     [ WORDS_PER_BEAT-1:0]                       c_bad;
+  logic     [ WORDS_PER_BEAT-1:0][WORD_CHECK_WIDTH-1:0] c_syndrome;
+  logic                                                 c_to_port;
 
+  assign read_start = read_go || (direct_start != '0);
+
+  // A merge read carries its write's entry, line and beat, so its ECC record names the write
   always_comb begin
     read_op.rmw      = !head_is_read[read_bank];
     read_op.bank     = read_bank;
@@ -402,27 +503,49 @@ module lhn_slc_data
     read_op.way      = read_head[read_bank].req.way;
     read_op.beat     = read_beat_q[read_bank];
     if (read_op.rmw) begin
-      read_op.set  = write_head[read_bank].set;
-      read_op.way  = write_head[read_bank].way;
-      read_op.beat = write_head[read_bank].beat;
+      read_op.entry = write_head[read_bank].entry;
+      read_op.set   = write_head[read_bank].set;
+      read_op.way   = write_head[read_bank].way;
+      read_op.beat  = write_head[read_bank].beat;
+    end
+    if (!read_go) begin
+      read_op.rmw      = 1'b0;
+      read_op.bank     = pipe_da_req.set[BANK_WIDTH-1:0];
+      read_op.dest     = pipe_da_req.dest;
+      read_op.entry    = pipe_da_req.entry;
+      read_op.wbb_slot = pipe_da_req.wbb_slot;
+      read_op.port     = pipe_da_req.port;
+      read_op.set      = pipe_da_req.set;
+      read_op.way      = pipe_da_req.way;
+      read_op.beat     = 1'b0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
+      m_valid_q <= 1'b0;
+      r_valid_q <= 1'b0;
+      c_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= read_go;
+      m_valid_q <= read_start;
+      r_valid_q <= m_valid_q;
+      c_valid_q <= r_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_go) begin
-      s1_op_q <= read_op;
+    if (read_start) begin
+      m_op_q <= read_op;
+    end
+    if (m_valid_q) begin
+      r_op_q <= m_op_q;
+    end
+    if (r_valid_q) begin
+      c_op_q <= r_op_q;
     end
   end
 
-  assign s1_code = bank_read_data[s1_op_q.bank];
+  assign c_code = read_data_q[c_op_q.bank];
 
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_decode
     lhn_secded_dec #(
@@ -430,20 +553,20 @@ module lhn_slc_data
         .POISON_BIT (1'b1),
         .CHECK_WIDTH(WORD_CHECK_WIDTH)
     ) u_dec (
-        .data          (s1_code[word*WORD_CODE_WIDTH+:WORD_WIDTH]),
-        .poison        (s1_code[word*WORD_CODE_WIDTH+PoisonOffset]),
-        .check         (s1_code[word*WORD_CODE_WIDTH+CheckOffset+:WORD_CHECK_WIDTH]),
-        .corrected_data(s1_data[word]),
-        .syndrome      (s1_syndrome[word]),
-        .single_error  (s1_single[word]),
-        .double_error  (s1_double[word]),
-        .poisoned      (s1_poisoned[word])
+        .data          (c_code[word*WORD_CODE_WIDTH+:WORD_WIDTH]),
+        .poison        (c_code[word*WORD_CODE_WIDTH+PoisonOffset]),
+        .check         (c_code[word*WORD_CODE_WIDTH+CheckOffset+:WORD_CHECK_WIDTH]),
+        .corrected_data(c_data[word]),
+        .syndrome      (c_syndrome[word]),
+        .single_error  (c_single[word]),
+        .double_error  (c_double[word]),
+        .poisoned      (c_poisoned[word])
     );
   end
 
   // A double error is returned poisoned. Stored poison is not an error and raises no event.
-  assign s1_bad     = s1_double | s1_poisoned;
-  assign s1_to_port = s1_valid_q && !s1_op_q.rmw && (s1_op_q.dest == DEST_PORT);
+  assign c_bad     = c_double | c_poisoned;
+  assign c_to_port = c_valid_q && !c_op_q.rmw && (c_op_q.dest == DEST_PORT);
 
   // ---------------------------------------------------------------------------
   // Output FIFO to the requester
@@ -455,17 +578,19 @@ module lhn_slc_data
   logic                            out_full;
   logic                            out_empty;
   logic     [$bits(lhn_dat_t)-1:0] out_data;
+  logic                            m_to_port;
+  logic                            r_to_port;
 
   assign port_beat.opcode   = DAT_READ;
-  assign port_beat.htid     = s1_op_q.port.htid;
-  assign port_beat.tgt_port = s1_op_q.port.tgt_port;
-  assign port_beat.txn_id   = s1_op_q.port.txn_id;
-  assign port_beat.state    = s1_op_q.port.state;
-  assign port_beat.beat     = s1_op_q.beat;
-  assign port_beat.poison   = |s1_bad;
+  assign port_beat.htid     = c_op_q.port.htid;
+  assign port_beat.tgt_port = c_op_q.port.tgt_port;
+  assign port_beat.txn_id   = c_op_q.port.txn_id;
+  assign port_beat.state    = c_op_q.port.state;
+  assign port_beat.beat     = c_op_q.beat;
+  assign port_beat.poison   = |c_bad;
   assign port_beat.resp_err = 1'b0;
   assign port_beat.be       = '1;
-  assign port_beat.data     = s1_data;
+  assign port_beat.data     = c_data;
 
   lhn_fifo #(
       .WIDTH($bits(lhn_dat_t)),
@@ -473,7 +598,7 @@ module lhn_slc_data
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s1_to_port),
+      .in_valid (c_to_port),
       .in_ready (out_ready),
       .in_data  (port_beat),
       .out_valid(da_dout_valid),
@@ -487,71 +612,71 @@ module lhn_slc_data
   assign da_dout = lhn_dat_t'(out_data);
 
   // Beats already started toward the FIFO hold their places
-  assign port_credit = (32'(out_count) + 32'(s1_to_port)) < OutDepth;
+  assign m_to_port = m_valid_q && !m_op_q.rmw && (m_op_q.dest == DEST_PORT);
+  assign r_to_port = r_valid_q && !r_op_q.rmw && (r_op_q.dest == DEST_PORT);
+  assign port_credit = (32'(out_count) + 32'(m_to_port) + 32'(r_to_port) + 32'(c_to_port)) <
+                       OutDepth;
 
   logic unused_out_status;
   assign unused_out_status = ^{out_ready, out_full, out_empty, read_full};
 
   // ---------------------------------------------------------------------------
-  // Stage 2: buffer, write-back buffer and merge data
+  // Delivery: buffer, write-back buffer and merge data
   // ---------------------------------------------------------------------------
 
-  logic                          s2_valid_q;
-  s2_kind_e                      s2_kind_q;
-  s2_kind_e                      s2_kind_d;
-  logic     [    BANK_WIDTH-1:0] s2_bank_q;
-  logic     [   ENTRY_WIDTH-1:0] s2_entry_q;
-  logic     [WBB_SLOT_WIDTH-1:0] s2_slot_q;
-  logic                          s2_beat_q;
-  logic     [    DATA_WIDTH-1:0] s2_data_q;
-  logic     [WORDS_PER_BEAT-1:0] s2_bad_q;
-  logic                          s2_load;
+  logic                         d_valid_q;
+  d_kind_e                      d_kind_q;
+  d_kind_e                      d_kind_d;
+  logic    [   ENTRY_WIDTH-1:0] d_entry_q;
+  logic    [WBB_SLOT_WIDTH-1:0] d_slot_q;
+  logic                         d_beat_q;
+  logic                         d_load;
 
-  assign s2_load   = s1_valid_q && !s1_to_port;
-  assign s2_kind_d = s1_op_q.rmw ? S2_RMW : ((s1_op_q.dest == DEST_WBB) ? S2_WBB : S2_BUF);
+  assign d_load   = c_valid_q && !c_to_port;
+  assign d_kind_d = c_op_q.rmw ? D_RMW : ((c_op_q.dest == DEST_WBB) ? D_WBB : D_BUF);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q <= 1'b0;
+      d_valid_q <= 1'b0;
     end else begin
-      s2_valid_q <= s2_load;
+      d_valid_q <= d_load;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_load) begin
-      s2_kind_q  <= s2_kind_d;
-      s2_bank_q  <= s1_op_q.bank;
-      s2_entry_q <= s1_op_q.entry;
-      s2_slot_q  <= s1_op_q.wbb_slot;
-      s2_beat_q  <= s1_op_q.beat;
-      s2_data_q  <= s1_data;
-      s2_bad_q   <= s1_bad;
+    if (d_load) begin
+      d_kind_q  <= d_kind_d;
+      d_bank_q  <= c_op_q.bank;
+      d_entry_q <= c_op_q.entry;
+      d_slot_q  <= c_op_q.wbb_slot;
+      d_beat_q  <= c_op_q.beat;
+      d_data_q  <= c_data;
+      d_bad_q   <= c_bad;
     end
   end
 
-  assign da_trk_buf_wr_valid  = s2_valid_q && (s2_kind_q == S2_BUF);
-  assign da_trk_buf_wr.entry  = s2_entry_q;
-  assign da_trk_buf_wr.beat   = s2_beat_q;
+  assign da_trk_buf_wr_valid  = d_valid_q && (d_kind_q == D_BUF);
+  assign da_trk_buf_wr.entry  = d_entry_q;
+  assign da_trk_buf_wr.beat   = d_beat_q;
   assign da_trk_buf_wr.mode   = BUF_FILL;
   assign da_trk_buf_wr.be     = '1;
-  assign da_trk_buf_wr.poison = s2_bad_q;
-  assign da_trk_buf_wr.data   = s2_data_q;
+  assign da_trk_buf_wr.poison = d_bad_q;
+  assign da_trk_buf_wr.data   = d_data_q;
 
-  assign da_mem_wbb_valid     = s2_valid_q && (s2_kind_q == S2_WBB);
-  assign da_mem_wbb.slot      = s2_slot_q;
-  assign da_mem_wbb.beat      = s2_beat_q;
-  assign da_mem_wbb.poison    = s2_bad_q;
-  assign da_mem_wbb.data      = s2_data_q;
+  assign da_mem_wbb_valid     = d_valid_q && (d_kind_q == D_WBB);
+  assign da_mem_wbb.slot      = d_slot_q;
+  assign da_mem_wbb.beat      = d_beat_q;
+  assign da_mem_wbb.poison    = d_bad_q;
+  assign da_mem_wbb.data      = d_data_q;
 
-  assign rmw_back             = s2_valid_q && (s2_kind_q == S2_RMW);
+  assign rmw_back             = d_valid_q && (d_kind_q == D_RMW);
 
   // Buffer read done, the cycle after the line's last beat
   logic                   rd_done_q;
   logic [ENTRY_WIDTH-1:0] rd_done_entry_q;
   logic                   rd_done_d;
 
-  assign rd_done_d = da_trk_buf_wr_valid && s2_beat_q;
+  assign rd_done_d = da_trk_buf_wr_valid && d_beat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -563,7 +688,7 @@ module lhn_slc_data
 
   always_ff @(posedge clk) begin
     if (rd_done_d) begin
-      rd_done_entry_q <= s2_entry_q;
+      rd_done_entry_q <= d_entry_q;
     end
   end
 
@@ -571,92 +696,18 @@ module lhn_slc_data
   assign da_trk_rd_done_entry = rd_done_entry_q;
 
   // ---------------------------------------------------------------------------
-  // Write datapath
-  // ---------------------------------------------------------------------------
-
-  write_slot_t                                            write_sel;
-  logic        [WORDS_PER_BEAT-1:0][      WORD_WIDTH-1:0] write_words;
-  logic        [WORDS_PER_BEAT-1:0]                       write_poison;
-  logic        [WORDS_PER_BEAT-1:0][WORD_CHECK_WIDTH-1:0] write_check;
-  logic        [WORDS_PER_BEAT-1:0][ WORD_CODE_WIDTH-1:0] write_lane_code;
-  logic                                                   inject_now;
-  logic        [WORDS_PER_BEAT-1:0]                       inject_lane;
-  logic                                                   inject_request;
-  logic                                                   inject_request_q;
-  logic                                                   inject_armed_q;
-  logic                                                   inject_double_q;
-  logic                                                   inject_done_q;
-  logic                                                   inject_arm;
-
-  assign write_go = rmw_back || write_grant_valid;
-  assign write_bank = rmw_back ? s2_bank_q : write_grant_index;
-  assign write_sel = write_head[write_bank];
-  assign write_row = row_of(
-      write_sel.set[SLC_SET_WIDTH-1:BANK_WIDTH], write_sel.way, write_sel.beat
-  );
-
-  // A merge writes every lane back, so the untouched words are scrubbed as well
-  assign write_lanes = rmw_back ? '1 : write_sel.full;
-
-  always_comb begin
-    for (int word = 0; word < WORDS_PER_BEAT; word++) begin
-      logic [WORD_WIDTH-1:0] byte_mask;
-      for (int byte_index = 0; byte_index < 8; byte_index++) begin
-        byte_mask[byte_index*8+:8] = {8{write_sel.covered[word*8+byte_index]}};
-      end
-      if (rmw_back) begin
-        write_words[word] = (s2_data_q[word*WORD_WIDTH+:WORD_WIDTH] & ~byte_mask) |
-                            (write_sel.data[word*WORD_WIDTH+:WORD_WIDTH] & byte_mask);
-      end else begin
-        write_words[word] = write_sel.data[word*WORD_WIDTH+:WORD_WIDTH];
-      end
-
-      // Poison clears only on a word written whole
-      if (write_sel.full[word]) begin
-        write_poison[word] = write_sel.poison[word];
-      end else if (write_sel.partial[word]) begin
-        write_poison[word] = write_sel.poison[word] || s2_bad_q[word];
-      end else begin
-        write_poison[word] = s2_bad_q[word];
-      end
-    end
-  end
-
-  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_encode
-    lhn_secded_enc #(
-        .DATA_WIDTH (WORD_WIDTH),
-        .POISON_BIT (1'b1),
-        .CHECK_WIDTH(WORD_CHECK_WIDTH)
-    ) u_enc (
-        .data  (write_words[word]),
-        .poison(write_poison[word]),
-        .check (write_check[word])
-    );
-
-    // Injection flips data bit 0, and bit 1 as well for a double error
-    always_comb begin
-      write_lane_code[word] = {write_check[word], write_poison[word], write_words[word]};
-      if (inject_lane[word]) begin
-        write_lane_code[word][0] = !write_lane_code[word][0];
-        if (inject_double_q) begin
-          write_lane_code[word][1] = !write_lane_code[word][1];
-        end
-      end
-    end
-  end
-
-  assign write_code     = write_lane_code;
-
-  // ---------------------------------------------------------------------------
   // Error injection
   // ---------------------------------------------------------------------------
 
+  logic inject_now;
+  logic inject_request;
+  logic inject_request_q;
+  logic inject_done_q;
+  logic inject_arm;
+
   assign inject_request = cfg_da_cfg.inj_arm && (cfg_da_cfg.inj_array == INJ_DATA);
   assign inject_arm     = inject_request && !inject_request_q;
-  assign inject_now     = inject_armed_q && write_go && (write_lanes != '0);
-
-  // Only the lowest written lane is corrupted
-  assign inject_lane    = inject_now ? (write_lanes & (~write_lanes + 1'b1)) : '0;
+  assign inject_now     = inject_hit != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -682,10 +733,13 @@ module lhn_slc_data
   // Write done
   // ---------------------------------------------------------------------------
 
-  logic                   wr_done_q;
-  logic [ENTRY_WIDTH-1:0] wr_done_entry_q;
-  logic                   wr_done_d;
+  write_slot_t                   write_sel;
+  logic                          wr_done_q;
+  logic        [ENTRY_WIDTH-1:0] wr_done_entry_q;
+  logic                          wr_done_d;
 
+  // Reported in the cycle of the macro write, so no later read can pass it
+  assign write_sel = write_head[write_bank];
   assign wr_done_d = write_go && write_sel.beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -742,25 +796,25 @@ module lhn_slc_data
 
   // Address, port and opcode are those of the entry that caused the read
   always_comb begin
-    corr_d          = word_record(s1_single, s1_syndrome, ERR_DATA_CORR);
+    corr_d          = word_record(c_single, c_syndrome, ERR_DATA_CORR);
     corr_d.addr     = trk_da_evt_fill.addr;
     corr_d.slice    = strap_slice_id;
-    corr_d.set      = SF_SET_WIDTH'(s1_op_q.set);
-    corr_d.way      = s1_op_q.way;
+    corr_d.set      = SF_SET_WIDTH'(c_op_q.set);
+    corr_d.way      = c_op_q.way;
     corr_d.port     = trk_da_evt_fill.port;
     corr_d.opcode   = trk_da_evt_fill.opcode;
 
-    uncorr_d        = word_record(s1_double, s1_syndrome, ERR_DATA_UNCORR);
+    uncorr_d        = word_record(c_double, c_syndrome, ERR_DATA_UNCORR);
     uncorr_d.addr   = trk_da_evt_fill.addr;
     uncorr_d.slice  = strap_slice_id;
-    uncorr_d.set    = SF_SET_WIDTH'(s1_op_q.set);
-    uncorr_d.way    = s1_op_q.way;
+    uncorr_d.set    = SF_SET_WIDTH'(c_op_q.set);
+    uncorr_d.way    = c_op_q.way;
     uncorr_d.port   = trk_da_evt_fill.port;
     uncorr_d.opcode = trk_da_evt_fill.opcode;
   end
 
   logic unused_fill_fields;
-  assign da_trk_evt_entry = s1_op_q.entry;
+  assign da_trk_evt_entry = c_op_q.entry;
   assign unused_fill_fields = ^{trk_da_evt_fill.valid, trk_da_evt_fill.err_class,
                                 trk_da_evt_fill.syndrome, trk_da_evt_fill.slice,
                                 trk_da_evt_fill.set, trk_da_evt_fill.way,
@@ -771,16 +825,16 @@ module lhn_slc_data
       corr_valid_q   <= 1'b0;
       uncorr_valid_q <= 1'b0;
     end else begin
-      corr_valid_q   <= s1_valid_q && corr_d.valid;
-      uncorr_valid_q <= s1_valid_q && uncorr_d.valid;
+      corr_valid_q   <= c_valid_q && corr_d.valid;
+      uncorr_valid_q <= c_valid_q && uncorr_d.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid_q && corr_d.valid) begin
+    if (c_valid_q && corr_d.valid) begin
       corr_q <= corr_d;
     end
-    if (s1_valid_q && uncorr_d.valid) begin
+    if (c_valid_q && uncorr_d.valid) begin
       uncorr_q <= uncorr_d;
     end
   end
@@ -793,6 +847,6 @@ module lhn_slc_data
   end
 
   logic unused_request_fields;
-  assign unused_request_fields = ^{cfg_da_cfg, pipe_da_req.op, write_grant, write_sel.order};
+  assign unused_request_fields = ^{cfg_da_cfg, pipe_da_req.op, write_grant, write_sel};
 
 endmodule

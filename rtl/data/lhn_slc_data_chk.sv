@@ -28,12 +28,14 @@ module lhn_slc_data_chk
     input logic          [  NUM_BANKS-1:0] read_push,
     input logic          [  NUM_BANKS-1:0] read_full,
     input logic          [  NUM_BANKS-1:0] read_grant,
+    input logic          [  NUM_BANKS-1:0] direct_start,
+    input logic          [  NUM_BANKS-1:0] bank_idle,
     input logic          [  NUM_BANKS-1:0] write_pop,
     input logic          [  NUM_BANKS-1:0] rmw_busy_q,
     input logic          [  NUM_BANKS-1:0] write_valid,
     input logic                            rmw_back,
-    input logic          [ BANK_WIDTH-1:0] s2_bank_q,
-    input logic                            s1_to_port,
+    input logic          [ BANK_WIDTH-1:0] d_bank_q,
+    input logic                            c_to_port,
     input logic                            out_full
 );
 
@@ -117,19 +119,27 @@ module lhn_slc_data_chk
   // ---------------------------------------------------------------------------
 
   a_bank_one_access :
-  assert property ((read_grant & write_pop) == '0)
-  else $error("lhn_slc_data bank read and written in one cycle");
+  assert property (((read_grant | direct_start) & write_pop) == '0)
+  else $error("lhn_slc_data bank stage register read and written in one cycle");
 
   a_rmw_bank_held :
-  assert property ((read_grant & rmw_busy_q) == '0)
+  assert property (((read_grant | direct_start) & rmw_busy_q) == '0)
   else $error("lhn_slc_data bank read during its read-modify-write");
 
+  a_direct_start_idle :
+  assert property ((direct_start & ~bank_idle) == '0)
+  else $error("lhn_slc_data direct start in a bank with queued work");
+
+  a_direct_start_alone :
+  assert property ((direct_start != '0) |-> (read_grant == '0) && $onehot(direct_start))
+  else $error("lhn_slc_data direct start beside another read");
+
   a_rmw_writeback :
-  assert property (rmw_back |-> rmw_busy_q[s2_bank_q] && write_valid[s2_bank_q])
+  assert property (rmw_back |-> rmw_busy_q[d_bank_q] && write_valid[d_bank_q])
   else $error("lhn_slc_data merge write without its held beat");
 
   a_port_never_stalls :
-  assert property (s1_to_port |-> !out_full)
+  assert property (c_to_port |-> !out_full)
   else $error("lhn_slc_data requester beat found the output FIFO full");
 
   // ---------------------------------------------------------------------------
@@ -181,11 +191,13 @@ bind lhn_slc_data lhn_slc_data_chk u_lhn_slc_data_chk (
     .read_push           (read_push),
     .read_full           (read_full),
     .read_grant          (read_grant),
+    .direct_start        (direct_start),
+    .bank_idle           (bank_idle),
     .write_pop           (write_pop),
     .rmw_busy_q          (rmw_busy_q),
     .write_valid         (write_valid),
     .rmw_back            (rmw_back),
-    .s2_bank_q           (s2_bank_q),
-    .s1_to_port          (s1_to_port),
+    .d_bank_q            (d_bank_q),
+    .c_to_port           (c_to_port),
     .out_full            (out_full)
 );

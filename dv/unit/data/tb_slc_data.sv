@@ -14,7 +14,7 @@ module tb_slc_data;
   localparam int unsigned Lines = 40;
   localparam int unsigned Ids = NUM_ENTRIES;
   localparam int unsigned Slots = WBB_LINES;
-  localparam int unsigned ReadLatency = 3;
+  localparam int unsigned ReadLatency = 4;
   localparam int unsigned WatchdogCycles = 2000;
 
   typedef enum int {
