@@ -309,11 +309,11 @@ P4     Write the SF, tag and pseudo-LRU arrays, issue the actions and return
        the result
 =====  =======================================================================
 
-A lookup's result is back within five cycles of its issue. A data array
-read issued at P4 is queued at its bank and, when the bank is idle, takes
-the bank's stage register in the P4 cycle itself (see Data path). Every pass
-reserves its bank's write cycle at P4, and a later pass whose P1 read would
-fall in that cycle waits. A pass whose set has an older pass in flight that
+A lookup's result is back within five cycles of its issue. Every pass
+reserves the write cycle of its SF and tag bank at P4, and a later pass
+whose P1 read would fall in that cycle waits. A data array read issued at
+P4 is queued at its data array bank and, when that bank is idle, takes the
+bank's stage register in the P4 cycle itself (see Data path). A pass whose set has an older pass in flight that
 has not yet recorded its way also waits (set-hazard check). A pass that
 cannot get a resource it needs (data array space, a write-back buffer slot,
 an SF way, a back-invalidation entry or an SLC way) is replayed, and the
@@ -444,7 +444,9 @@ A read and a write never take one bank's stage register in the same cycle.
 The write slot serves a bank only when its head is a write, the read slot
 only when its head is a read, and a direct start only when both of its
 queues are empty. A masked write first takes the read slot for its beat,
-which holds the bank until the merged beat is written four cycles later.
+which holds the bank until the merged beat takes the bank's stage register
+four cycles later (macro write at S+5). The read carries the entry, line and
+beat of the write, so its ECC record names the entry of the write.
 The bank's other queue heads wait meanwhile, and the merged write takes
 the write slot ahead of direct writes, which are blocked for that cycle. A
 read queued behind the masked write is therefore started only after the
@@ -708,7 +710,9 @@ Reader port egress                                                   1
 Total                                                                8
 ===================================================================  ======
 
-The unloaded SLC-hit read measures 17 cycles (``make test TESTS=lat_slc_hit``)
+The SLC-hit total meets the specification's 18 cycles with no margin, and
+only because the read takes the direct start. A read that finds its bank
+busy is queued and takes one cycle more. The unloaded SLC-hit read measures 17 cycles (``make test TESTS=lat_slc_hit``)
 and the forward 8 cycles (``make test TESTS=lat_forward``).
 
 For the throughput target (3.2 beats per cycle on random SLC-hit reads with
