@@ -424,7 +424,7 @@ module tb_slc_data;
                               input logic [WORDS_PER_BEAT-1:0] poison, input string what);
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
       if (id_known[id][beat][word] && !id_poison[id][beat][word] &&
-          (data[word*WORD_WIDTH+:WORD_WIDTH] != id_data[id][beat][word*WORD_WIDTH+:WORD_WIDTH])) begin
+          (data[word*WORD_WIDTH+:WORD_WIDTH] !== id_data[id][beat][word*WORD_WIDTH+:WORD_WIDTH])) begin
         fail($sformatf(
              "%s id %0d beat %0d word %0d data %h, expected %h",
              what,
@@ -436,7 +436,7 @@ module tb_slc_data;
              ));
       end
     end
-    if (poison != id_poison[id][beat]) begin
+    if (poison !== id_poison[id][beat]) begin
       fail($sformatf(
            "%s id %0d beat %0d poison %b, expected %b", what, id, beat, poison, id_poison[id][beat]
            ));
@@ -461,7 +461,7 @@ module tb_slc_data;
           fail($sformatf("requester beat header wrong for id %0d", id));
         end
         if (da_dout.beat != 1'(id_beats[id])) fail($sformatf("id %0d beat out of order", id));
-        if (da_dout.poison != (id_poison[id][da_dout.beat] != '0)) begin
+        if (da_dout.poison !== (id_poison[id][da_dout.beat] != '0)) begin
           fail($sformatf(
                "id %0d beat %0d poison %0b, expected words %b",
                id,
