@@ -221,3 +221,65 @@ the following table, with the state of the RTL.
        it from the SF. Writes and atomics on failed base data are answered
        ERROR.
      - sr4_mem_err_read (top level): passes in both simulators.
+
+=================
+Data array review
+=================
+
+The change that gives each bank of the SLC data array its own stage and read
+data registers, with the direct start of a read in an idle bank, was reviewed
+in the architecture before the RTL. The review worked a masked write behind a
+read of the same way, a victim read and the fill of the same way in one bank,
+one bank stalled while the others run, the write slot at the new stage, a
+reset in mid-read and a double-bit error on a read in the stages. Those cases
+were found sound. The faults it showed are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 31 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DA-1
+     - The read of a masked write took its entry from the bank's read queue
+       head, which still held the last line read there. A double error
+       injected into a line and then read by a partial write of that line
+       raised DATA_UNCORR with the address, port and opcode of the earlier
+       read's entry. The merged word itself was poisoned correctly. The RTL
+       before the change had the same fault.
+     - major
+     - The merge read carries the entry of its write, with the write's set,
+       way and beat (Lisburn-HN Microarchitecture, Data path).
+     - The unit bench now checks the address, port and opcode of every
+       record against the entry that caused the read. data_random and
+       data_merge_heavy failed with it on the RTL before the fix, and pass
+       after it in both simulators.
+   * - DA-2
+     - The SLC-hit budget reaches the specification's 18 cycles with no
+       margin, and only when the read takes the direct start. A queued read
+       takes 19. The documents did not say so, and still gave the measured
+       figure of the RTL before the change.
+     - minor
+     - Budgets states the dependence. The measured figures were updated
+       from lat_slc_hit on the new RTL.
+     - lat_slc_hit (top level). The unit bench's unloaded read must take
+       exactly 4 cycles from the request to the first beat, which only the
+       direct start gives.
+   * - DA-3
+     - The sentence on the direct start stood before the rule on the write
+       cycle reserved at P4, so that rule read as if it guarded the data
+       array's banks. It guards the SF and tag banks only.
+     - minor
+     - The rule names the SF and tag bank, and the direct start follows it.
+     - None needed
+   * - DA-4
+     - The text put the merged write four cycles after its read, where the
+       cycle table puts the stage register load there and the macro write
+       one cycle later.
+     - minor
+     - The text gives the stage register load at S+4 and the macro write at
+       S+5.
+     - None needed
