@@ -424,10 +424,12 @@ S+1    The bank's macros are accessed from the stage register alone.
 S+2    The bank's read data register takes the macro output.
 S+3    The read data register of the read's bank is selected and corrected.
        A beat for a requester enters the output FIFO, and any other beat
-       the stage-two register. ECC events are captured.
+       the stage-two register. The error flags and syndromes are
+       registered.
 S+4    The beat is at the output FIFO head, or is written into the line
        buffer or write-back buffer slot. A merge is encoded in the bank and
-       takes the write slot of that cycle.
+       takes the write slot of that cycle. The ECC records are built with
+       the request fields of the read's entry.
 =====  =======================================================================
 
 A read is started from its queue head the cycle after it was queued, at the
@@ -456,7 +458,9 @@ accesses of one bank is that of its slots.
 
 A beat for a requester is started only when the output FIFO of six beats
 has room for it and for every requester beat still in the read stages
-(three at most), so the correction stage never stalls. Write done is
+(three at most), so the correction stage never stalls. The places taken
+are counted in a register, which rises when a requester beat starts and
+falls when a beat leaves the FIFO. Write done is
 reported the cycle after a line's last beat took the write slot, in the
 cycle of its macro write, so a read that the tracker starts afterwards
 cannot reach the bank ahead of that write. The stage and read data

@@ -545,7 +545,21 @@ module lhn_slc_data
     end
   end
 
-  assign c_code = read_data_q[c_op_q.bank];
+  // One-hot bank select, registered beside the op, to keep the select's fanout off the decode
+  logic [NUM_BANKS-1:0] c_select_q;
+
+  always_ff @(posedge clk) begin
+    if (r_valid_q) begin
+      c_select_q <= NUM_BANKS'(1) << r_op_q.bank;
+    end
+  end
+
+  always_comb begin
+    c_code = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      c_code = c_code | (read_data_q[bank] & {BEAT_CODE_WIDTH{c_select_q[bank]}});
+    end
+  end
 
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_decode
     lhn_secded_dec #(
@@ -578,8 +592,6 @@ module lhn_slc_data
   logic                            out_full;
   logic                            out_empty;
   logic     [$bits(lhn_dat_t)-1:0] out_data;
-  logic                            m_to_port;
-  logic                            r_to_port;
 
   assign port_beat.opcode   = DAT_READ;
   assign port_beat.htid     = c_op_q.port.htid;
@@ -611,14 +623,26 @@ module lhn_slc_data
 
   assign da_dout = lhn_dat_t'(out_data);
 
-  // Beats already started toward the FIFO hold their places
-  assign m_to_port = m_valid_q && !m_op_q.rmw && (m_op_q.dest == DEST_PORT);
-  assign r_to_port = r_valid_q && !r_op_q.rmw && (r_op_q.dest == DEST_PORT);
-  assign port_credit = (32'(out_count) + 32'(m_to_port) + 32'(r_to_port) + 32'(c_to_port)) <
-                       OutDepth;
+  // Beats already started toward the FIFO hold their places. The count of places taken is kept
+  // in a register, so the credit of the next start comes from flops alone.
+  logic                 port_start;
+  logic                 port_leave;
+  logic [OutCountW-1:0] port_used_q;
+
+  assign port_start  = read_start && !read_op.rmw && (read_op.dest == DEST_PORT);
+  assign port_leave  = da_dout_valid && dout_da_ready;
+  assign port_credit = 32'(port_used_q) < OutDepth;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_used_q <= '0;
+    end else if (port_start != port_leave) begin
+      port_used_q <= port_start ? port_used_q + 1'b1 : port_used_q - 1'b1;
+    end
+  end
 
   logic unused_out_status;
-  assign unused_out_status = ^{out_ready, out_full, out_empty, read_full};
+  assign unused_out_status = ^{out_ready, out_full, out_empty, out_count, read_full};
 
   // ---------------------------------------------------------------------------
   // Delivery: buffer, write-back buffer and merge data
@@ -763,12 +787,20 @@ module lhn_slc_data
   // ECC events
   // ---------------------------------------------------------------------------
 
-  logic           corr_valid_q;
-  logic           uncorr_valid_q;
-  lhn_ras_event_t corr_d;
-  lhn_ras_event_t uncorr_d;
-  lhn_ras_event_t corr_q;
-  lhn_ras_event_t uncorr_q;
+  logic                                                      e_valid_q;
+  logic           [WORDS_PER_BEAT-1:0]                       e_single_q;
+  logic           [WORDS_PER_BEAT-1:0]                       e_double_q;
+  logic           [WORDS_PER_BEAT-1:0][WORD_CHECK_WIDTH-1:0] e_syndrome_q;
+  logic           [ SLC_SET_WIDTH-1:0]                       e_set_q;
+  logic           [ SLC_WAY_WIDTH-1:0]                       e_way_q;
+  logic           [   ENTRY_WIDTH-1:0]                       e_entry_q;
+  logic                                                      e_load;
+  logic                                                      corr_valid_q;
+  logic                                                      uncorr_valid_q;
+  lhn_ras_event_t                                            corr_d;
+  lhn_ras_event_t                                            uncorr_d;
+  lhn_ras_event_t                                            corr_q;
+  lhn_ras_event_t                                            uncorr_q;
 
   // Every word in error counts, and each class names its lowest word
   function automatic lhn_ras_event_t word_record(
@@ -794,27 +826,50 @@ module lhn_slc_data
     return record;
   endfunction
 
+  // The records are built the cycle after correction, from its flags and syndromes. The entry
+  // that caused the read is still live then, as it waits for the read's last beat.
+  assign e_load = c_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_valid_q <= 1'b0;
+    end else begin
+      e_valid_q <= e_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (e_load) begin
+      e_single_q   <= c_single;
+      e_double_q   <= c_double;
+      e_syndrome_q <= c_syndrome;
+      e_set_q      <= c_op_q.set;
+      e_way_q      <= c_op_q.way;
+      e_entry_q    <= c_op_q.entry;
+    end
+  end
+
   // Address, port and opcode are those of the entry that caused the read
   always_comb begin
-    corr_d          = word_record(c_single, c_syndrome, ERR_DATA_CORR);
+    corr_d          = word_record(e_single_q, e_syndrome_q, ERR_DATA_CORR);
     corr_d.addr     = trk_da_evt_fill.addr;
     corr_d.slice    = strap_slice_id;
-    corr_d.set      = SF_SET_WIDTH'(c_op_q.set);
-    corr_d.way      = c_op_q.way;
+    corr_d.set      = SF_SET_WIDTH'(e_set_q);
+    corr_d.way      = e_way_q;
     corr_d.port     = trk_da_evt_fill.port;
     corr_d.opcode   = trk_da_evt_fill.opcode;
 
-    uncorr_d        = word_record(c_double, c_syndrome, ERR_DATA_UNCORR);
+    uncorr_d        = word_record(e_double_q, e_syndrome_q, ERR_DATA_UNCORR);
     uncorr_d.addr   = trk_da_evt_fill.addr;
     uncorr_d.slice  = strap_slice_id;
-    uncorr_d.set    = SF_SET_WIDTH'(c_op_q.set);
-    uncorr_d.way    = c_op_q.way;
+    uncorr_d.set    = SF_SET_WIDTH'(e_set_q);
+    uncorr_d.way    = e_way_q;
     uncorr_d.port   = trk_da_evt_fill.port;
     uncorr_d.opcode = trk_da_evt_fill.opcode;
   end
 
   logic unused_fill_fields;
-  assign da_trk_evt_entry = c_op_q.entry;
+  assign da_trk_evt_entry = e_entry_q;
   assign unused_fill_fields = ^{trk_da_evt_fill.valid, trk_da_evt_fill.err_class,
                                 trk_da_evt_fill.syndrome, trk_da_evt_fill.slice,
                                 trk_da_evt_fill.set, trk_da_evt_fill.way,
@@ -825,16 +880,16 @@ module lhn_slc_data
       corr_valid_q   <= 1'b0;
       uncorr_valid_q <= 1'b0;
     end else begin
-      corr_valid_q   <= c_valid_q && corr_d.valid;
-      uncorr_valid_q <= c_valid_q && uncorr_d.valid;
+      corr_valid_q   <= e_valid_q && corr_d.valid;
+      uncorr_valid_q <= e_valid_q && uncorr_d.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (c_valid_q && corr_d.valid) begin
+    if (e_valid_q && corr_d.valid) begin
       corr_q <= corr_d;
     end
-    if (c_valid_q && uncorr_d.valid) begin
+    if (e_valid_q && uncorr_d.valid) begin
       uncorr_q <= uncorr_d;
     end
   end
