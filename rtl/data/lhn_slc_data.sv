@@ -148,50 +148,55 @@ module lhn_slc_data
   // Bank queues, stage registers and macros
   // ---------------------------------------------------------------------------
 
-  read_slot_t                        read_head       [NUM_BANKS];
-  write_slot_t                       write_head      [NUM_BANKS];
-  logic        [      NUM_BANKS-1:0] read_valid;
-  logic        [      NUM_BANKS-1:0] write_valid;
-  logic        [      NUM_BANKS-1:0] read_pop;
-  logic        [      NUM_BANKS-1:0] write_pop;
-  logic        [      NUM_BANKS-1:0] read_push;
-  logic        [      NUM_BANKS-1:0] read_full;
-  logic        [      NUM_BANKS-1:0] bank_has_space;
-  logic        [      NUM_BANKS-1:0] bank_idle;
-  logic        [      NUM_BANKS-1:0] head_is_read;
-  logic        [      NUM_BANKS-1:0] read_want;
-  logic        [      NUM_BANKS-1:0] rmw_want;
-  logic        [      NUM_BANKS-1:0] write_want;
-  logic        [      NUM_BANKS-1:0] direct_start;
-  logic        [      NUM_BANKS-1:0] rmw_busy_q;
-  logic        [      NUM_BANKS-1:0] read_beat_q;
-  logic        [      NUM_BANKS-1:0] inject_hit;
-  logic        [      NUM_BANKS-1:0] stage_enable_q;
-  logic        [      NUM_BANKS-1:0] stage_write_q;
-  logic        [      NUM_BANKS-1:0] read_pending_q;
-  logic        [BEAT_CODE_WIDTH-1:0] read_data_q     [NUM_BANKS];
-  logic        [       RowWidth-1:0] request_row;
-  logic                              port_credit;
-  logic                              direct_ok;
+  read_slot_t                                              read_head       [NUM_BANKS];
+  write_slot_t                                             write_head      [NUM_BANKS];
+  logic        [      NUM_BANKS-1:0]                       read_valid;
+  logic        [      NUM_BANKS-1:0]                       write_valid;
+  logic        [      NUM_BANKS-1:0]                       read_pop;
+  logic        [      NUM_BANKS-1:0]                       write_pop;
+  logic        [      NUM_BANKS-1:0]                       read_push;
+  logic        [      NUM_BANKS-1:0]                       read_full;
+  logic        [      NUM_BANKS-1:0]                       bank_has_space;
+  logic        [      NUM_BANKS-1:0]                       bank_idle;
+  logic        [      NUM_BANKS-1:0]                       head_is_read;
+  logic        [      NUM_BANKS-1:0]                       read_want;
+  logic        [      NUM_BANKS-1:0]                       rmw_want;
+  logic        [      NUM_BANKS-1:0]                       write_want;
+  logic        [      NUM_BANKS-1:0]                       direct_start;
+  logic        [      NUM_BANKS-1:0]                       rmw_busy_q;
+  logic        [      NUM_BANKS-1:0]                       read_beat_q;
+  logic        [      NUM_BANKS-1:0]                       inject_hit;
+  logic        [      NUM_BANKS-1:0]                       stage_enable_q;
+  logic        [      NUM_BANKS-1:0]                       stage_write_q;
+  logic        [      NUM_BANKS-1:0]                       read_pending_q;
+  logic        [BEAT_CODE_WIDTH-1:0]                       read_data_q     [NUM_BANKS];
+  logic        [ WORDS_PER_BEAT-1:0][WORD_CHECK_WIDTH-1:0] read_syndrome   [NUM_BANKS];
+  logic        [       RowWidth-1:0]                       request_row;
+  logic                                                    port_credit;
+  logic                                                    direct_ok;
+  logic        [      NUM_BANKS-1:0]                       read_ask_q;
+  logic        [      NUM_BANKS-1:0]                       port_ask_q;
+  logic        [      NUM_BANKS-1:0]                       write_ask_q;
+  logic        [      NUM_BANKS-1:0]                       read_grant_q;
+  logic        [      NUM_BANKS-1:0]                       write_pop_q;
 
-  logic                              read_go;
-  logic        [     BANK_WIDTH-1:0] read_bank;
-  logic        [      NUM_BANKS-1:0] read_grant;
-  logic                              write_go;
-  logic        [     BANK_WIDTH-1:0] write_bank;
-  logic                              rmw_back;
-  logic        [     BANK_WIDTH-1:0] d_bank_q;
-  logic        [     DATA_WIDTH-1:0] d_data_q;
-  logic        [ WORDS_PER_BEAT-1:0] d_bad_q;
-  logic                              inject_armed_q;
-  logic                              inject_double_q;
+  logic                                                    read_go;
+  logic        [     BANK_WIDTH-1:0]                       read_bank;
+  logic        [      NUM_BANKS-1:0]                       read_grant;
+  logic                                                    write_go;
+  logic        [     BANK_WIDTH-1:0]                       write_bank;
+  logic                                                    rmw_back;
+  logic        [     BANK_WIDTH-1:0]                       d_bank_q;
+  logic        [     DATA_WIDTH-1:0]                       d_data_q;
+  logic        [ WORDS_PER_BEAT-1:0]                       d_bad_q;
+  logic                                                    inject_armed_q;
+  logic                                                    inject_double_q;
 
   assign request_row = row_of(pipe_da_req.set[SLC_SET_WIDTH-1:BANK_WIDTH], pipe_da_req.way, 1'b0);
 
-  // A request may start its first beat in its arrival cycle only where no queued read asks for
-  // the slot, and a requester beat also needs its place in the output FIFO
-  assign direct_ok = ((read_want | rmw_want) == '0) &&
-                     ((pipe_da_req.dest != DEST_PORT) || port_credit);
+  // A request may start its first beat in its arrival cycle only where no queued read takes the
+  // slot, and a requester beat also needs its place in the output FIFO
+  assign direct_ok   = !read_go && ((pipe_da_req.dest != DEST_PORT) || port_credit);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic        [     OrderWidth-1:0] order_q;
@@ -209,7 +214,6 @@ module lhn_slc_data
     read_slot_t                        read_in;
     write_slot_t                       write_in;
     logic        [       RowWidth-1:0] head_row;
-    logic        [       RowWidth-1:0] write_row;
     logic                              merge;
     logic        [ WORDS_PER_BEAT-1:0] write_lanes;
     logic        [ WORDS_PER_BEAT-1:0] inject_lane;
@@ -302,13 +306,27 @@ module lhn_slc_data
         read_head[bank].order, write_head[bank].order
     ));
 
-    // A read to a requester is started only when its beat has a place in the output FIFO
-    assign read_want[bank]  = head_is_read[bank] &&
-                              ((read_head[bank].req.dest != DEST_PORT) || port_credit);
+    assign read_want[bank] = head_is_read[bank];
     assign rmw_want[bank]   = !head_is_read[bank] && write_valid[bank] &&
                               (write_head[bank].partial != '0) && !rmw_busy_q[bank];
     assign write_want[bank] = !head_is_read[bank] && write_valid[bank] &&
                               (write_head[bank].partial == '0);
+
+    // The slots are asked for from registers, so that a grant crosses the array once each way
+    // between registers. The ask of a bank granted in the previous cycle is stale and is masked
+    // at the arbiter. Without such a grant the head is the one that asked, as a push can only
+    // add a younger access or fill an empty queue.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_ask_q[bank]  <= 1'b0;
+        port_ask_q[bank]  <= 1'b0;
+        write_ask_q[bank] <= 1'b0;
+      end else begin
+        read_ask_q[bank]  <= read_want[bank] || rmw_want[bank];
+        port_ask_q[bank]  <= read_want[bank] && (read_head[bank].req.dest == DEST_PORT);
+        write_ask_q[bank] <= write_want[bank];
+      end
+    end
 
     assign direct_start[bank] = read_push[bank] && bank_idle[bank] && direct_ok;
 
@@ -317,11 +335,6 @@ module lhn_slc_data
         read_head[bank].req.way,
         read_beat_q[bank]
     ) : row_of(
-        write_head[bank].set[SLC_SET_WIDTH-1:BANK_WIDTH],
-        write_head[bank].way,
-        write_head[bank].beat
-    );
-    assign write_row = row_of(
         write_head[bank].set[SLC_SET_WIDTH-1:BANK_WIDTH],
         write_head[bank].way,
         write_head[bank].beat
@@ -355,7 +368,7 @@ module lhn_slc_data
 
     // Only the lowest written lane is corrupted
     assign inject_hit[bank] = inject_armed_q && write_pop[bank] && (write_lanes != '0);
-    assign inject_lane      = inject_hit[bank] ? (write_lanes & (~write_lanes + 1'b1)) : '0;
+    assign inject_lane      = inject_armed_q ? (write_lanes & (~write_lanes + 1'b1)) : '0;
 
     lhn_slc_data_code u_code (
         .merge        (merge),
@@ -371,11 +384,12 @@ module lhn_slc_data
         .code         (write_code)
     );
 
-    // Stage register. An idle bank always takes its row from the pipeline's request, so only
-    // the enables wait on the request's valid.
+    // Stage register. Its data come from the bank's own head, or from the pipeline's request in
+    // an idle bank, and the write code is taken whenever a write waits, so only the enables wait
+    // on the slots. A write takes its slot only at the head, whose row is then the write's.
     assign stage_read  = read_grant[bank] || direct_start[bank];
     assign stage_load  = stage_read || write_pop[bank];
-    assign stage_row_d = write_pop[bank] ? write_row : (bank_idle[bank] ? request_row : head_row);
+    assign stage_row_d = bank_idle[bank] ? request_row : head_row;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -393,7 +407,7 @@ module lhn_slc_data
       if (stage_load) begin
         stage_row_q <= stage_row_d;
       end
-      if (write_pop[bank]) begin
+      if (write_valid[bank]) begin
         stage_mask_q <= write_lanes;
         stage_code_q <= write_code;
       end
@@ -420,6 +434,24 @@ module lhn_slc_data
         read_data_q[bank] <= ram_read_data;
       end
     end
+
+    // Syndromes are formed in the bank, so only the correction is left for the shared stage
+    for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_check
+      logic [WORD_CHECK_WIDTH-1:0] expected_check;
+
+      lhn_secded_enc #(
+          .DATA_WIDTH (WORD_WIDTH),
+          .POISON_BIT (1'b1),
+          .CHECK_WIDTH(WORD_CHECK_WIDTH)
+      ) u_enc (
+          .data  (read_data_q[bank][word*WORD_CODE_WIDTH+:WORD_WIDTH]),
+          .poison(read_data_q[bank][word*WORD_CODE_WIDTH+PoisonOffset]),
+          .check (expected_check)
+      );
+
+      assign read_syndrome[bank][word] = expected_check ^
+          read_data_q[bank][word*WORD_CODE_WIDTH+CheckOffset+:WORD_CHECK_WIDTH];
+    end
   end
 
   assign da_pipe_space = &bank_has_space;
@@ -439,13 +471,29 @@ module lhn_slc_data
   logic [ NUM_BANKS-1:0] write_grant;
   logic                  write_grant_valid;
   logic [BANK_WIDTH-1:0] write_grant_index;
+  logic [ NUM_BANKS-1:0] read_request;
+  logic [ NUM_BANKS-1:0] write_request;
+
+  // A read to a requester is started only when its beat has a place in the output FIFO
+  assign read_request  = read_ask_q & ~read_grant_q & ~(port_ask_q &{NUM_BANKS{!port_credit}});
+  assign write_request = rmw_back ? '0 : (write_ask_q & ~write_pop_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_grant_q <= '0;
+      write_pop_q  <= '0;
+    end else begin
+      read_grant_q <= read_grant;
+      write_pop_q  <= write_pop;
+    end
+  end
 
   lhn_rr_arb #(
       .N(NUM_BANKS)
   ) u_read_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (read_want | rmw_want),
+      .request    (read_request),
       .accept     (1'b1),
       .grant      (read_grant),
       .grant_valid(read_go),
@@ -458,7 +506,7 @@ module lhn_slc_data
   ) u_write_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (rmw_back ? '0 : write_want),
+      .request    (write_request),
       .accept     (1'b1),
       .grant      (write_grant),
       .grant_valid(write_grant_valid),
@@ -555,23 +603,24 @@ module lhn_slc_data
   end
 
   always_comb begin
-    c_code = '0;
+    c_code     = '0;
+    c_syndrome = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       c_code = c_code | (read_data_q[bank] & {BEAT_CODE_WIDTH{c_select_q[bank]}});
+      c_syndrome = c_syndrome |
+          (read_syndrome[bank] & {(WORDS_PER_BEAT * WORD_CHECK_WIDTH){c_select_q[bank]}});
     end
   end
 
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_decode
-    lhn_secded_dec #(
+    lhn_slc_data_fix #(
         .DATA_WIDTH (WORD_WIDTH),
-        .POISON_BIT (1'b1),
         .CHECK_WIDTH(WORD_CHECK_WIDTH)
-    ) u_dec (
+    ) u_fix (
         .data          (c_code[word*WORD_CODE_WIDTH+:WORD_WIDTH]),
         .poison        (c_code[word*WORD_CODE_WIDTH+PoisonOffset]),
-        .check         (c_code[word*WORD_CODE_WIDTH+CheckOffset+:WORD_CHECK_WIDTH]),
-        .corrected_data(c_data[word]),
         .syndrome      (c_syndrome[word]),
+        .corrected_data(c_data[word]),
         .single_error  (c_single[word]),
         .double_error  (c_double[word]),
         .poisoned      (c_poisoned[word])

@@ -30,6 +30,11 @@ module lhn_slc_data_chk
     input logic          [  NUM_BANKS-1:0] read_grant,
     input logic          [  NUM_BANKS-1:0] direct_start,
     input logic          [  NUM_BANKS-1:0] bank_idle,
+    input logic          [  NUM_BANKS-1:0] head_is_read,
+    input logic          [  NUM_BANKS-1:0] read_want,
+    input logic          [  NUM_BANKS-1:0] rmw_want,
+    input logic          [  NUM_BANKS-1:0] write_want,
+    input logic          [  NUM_BANKS-1:0] write_grant,
     input logic          [  NUM_BANKS-1:0] write_pop,
     input logic          [  NUM_BANKS-1:0] rmw_busy_q,
     input logic          [  NUM_BANKS-1:0] write_valid,
@@ -126,6 +131,18 @@ module lhn_slc_data_chk
   assert property (((read_grant | direct_start) & rmw_busy_q) == '0)
   else $error("lhn_slc_data bank read during its read-modify-write");
 
+  a_read_grant_wanted :
+  assert property ((read_grant & ~(read_want | rmw_want)) == '0)
+  else $error("lhn_slc_data read slot granted to a bank whose head does not ask");
+
+  a_write_grant_wanted :
+  assert property ((write_grant & ~write_want) == '0)
+  else $error("lhn_slc_data write slot granted to a bank whose head does not ask");
+
+  a_write_at_head :
+  assert property ((write_pop & head_is_read) == '0)
+  else $error("lhn_slc_data write slot taken by a bank whose head is a read");
+
   a_direct_start_idle :
   assert property ((direct_start & ~bank_idle) == '0)
   else $error("lhn_slc_data direct start in a bank with queued work");
@@ -193,6 +210,11 @@ bind lhn_slc_data lhn_slc_data_chk u_lhn_slc_data_chk (
     .read_grant          (read_grant),
     .direct_start        (direct_start),
     .bank_idle           (bank_idle),
+    .head_is_read        (head_is_read),
+    .read_want           (read_want),
+    .rmw_want            (rmw_want),
+    .write_want          (write_want),
+    .write_grant         (write_grant),
     .write_pop           (write_pop),
     .rmw_busy_q          (rmw_busy_q),
     .write_valid         (write_valid),
