@@ -653,9 +653,11 @@ module lhn_slc_data
   assign port_beat.be       = '1;
   assign port_beat.data     = c_data;
 
+  // The head leaves from a register, as the port is timed with only part of the period
   lhn_fifo #(
-      .WIDTH($bits(lhn_dat_t)),
-      .DEPTH(OutDepth)
+      .WIDTH  ($bits(lhn_dat_t)),
+      .DEPTH  (OutDepth),
+      .OUT_REG(1'b1)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
