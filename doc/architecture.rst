@@ -311,13 +311,14 @@ P4     Write the SF, tag and pseudo-LRU arrays, issue the actions and return
 
 A lookup's result is back within five cycles of its issue. Every pass
 reserves the write cycle of its SF and tag bank at P4, and a later pass
-whose P1 read would fall in that cycle waits. A data array read issued at
-P4 is queued at its data array bank and, when that bank is idle, takes the
-bank's stage register in the P4 cycle itself (see Data path). A pass whose set has an older pass in flight that
-has not yet recorded its way also waits (set-hazard check). A pass that
-cannot get a resource it needs (data array space, a write-back buffer slot,
-an SF way, a back-invalidation entry or an SLC way) is replayed, and the
-tracker wakes it on the event named in the result, never by polling.
+whose P1 read would fall in that cycle waits. A data array read issued at P4
+is queued at its data array bank and, when that bank is idle, takes the
+bank's stage register in the P4 cycle itself (see Data path). A pass whose
+set has an older pass in flight that has not yet recorded its way also waits
+(set-hazard check). A pass that cannot get a resource it needs (data array
+space, a write-back buffer slot, an SF way, a back-invalidation entry or an
+SLC way) is replayed, and the tracker wakes it on the event named in the
+result, never by polling.
 
 SF and SLC organization
 -----------------------
@@ -422,25 +423,35 @@ S      The read or write slot picks a bank. The bank's stage register takes
        entry, line and beat into the shared read stages.
 S+1    The bank's macros are accessed from the stage register alone.
 S+2    The bank's read data register takes the macro output.
-S+3    The read data register of the read's bank is selected and corrected.
-       A beat for a requester enters the output FIFO, and any other beat
-       the stage-two register. The error flags and syndromes are
-       registered.
+S+3    The bank forms the syndromes of its read data register. The shared
+       stage selects the code word and syndromes of the read's bank and
+       corrects them. A beat for a requester enters the output FIFO, and
+       any other beat the stage-two register. The error flags and
+       syndromes are registered.
 S+4    The beat is at the output FIFO head, or is written into the line
        buffer or write-back buffer slot. A merge is encoded in the bank and
        takes the write slot of that cycle. The ECC records are built with
        the request fields of the read's entry.
 =====  =======================================================================
 
-A read is started from its queue head the cycle after it was queued, at the
-earliest. A read that finds both queues of its bank empty while no queue
-head asks for the read slot takes the slot in the cycle it arrives from the
-pipeline (direct start). Its beat 0 then enters the bank's stage register
-at once, and the line is queued as usual with beat 0 marked done, so its
-beat 1 takes the slot from the queue head in a later cycle. Only the stage
-register's enables depend on the arriving request, because the row of an
-empty bank is always taken from the pipeline's request. A direct start
-cannot pass an older access of its bank, which has none in its queues.
+A bank asks for the read or write slot from registers, which it loads from
+its queue heads each cycle, and the grant returns to the bank's stage
+register. Every path across the array therefore starts and ends at a
+register and passes the shared arbiter once. The ask of a bank granted in
+the previous cycle still names the access just taken, so the arbiter masks
+it. A bank therefore takes a slot at most every other cycle, while the array
+still starts one read beat per cycle when two banks have reads queued.
+Without such a grant the head is the access that asked, as a push only adds
+a younger access or fills an empty queue. A queued read takes its slot two
+cycles after it was queued, at the earliest. A read that finds both queues
+of its bank empty while the arbiter grants no queued read takes the slot in
+the cycle it arrives from the pipeline (direct start). Its beat 0 then
+enters the bank's stage register at once, and the line is queued as usual
+with beat 0 marked done, so its beat 1 takes the slot from the queue head in
+a later cycle. Only the stage register's enables depend on the arriving
+request, because the row of an empty bank is always taken from the
+pipeline's request. A direct start cannot pass an older access of its bank,
+which has none in its queues.
 
 A read and a write never take one bank's stage register in the same cycle.
 The write slot serves a bank only when its head is a write, the read slot
@@ -716,8 +727,9 @@ Total                                                                8
 
 The SLC-hit total meets the specification's 18 cycles with no margin, and
 only because the read takes the direct start. A read that finds its bank
-busy is queued and takes one cycle more. The unloaded SLC-hit read measures 17 cycles (``make test TESTS=lat_slc_hit``)
-and the forward 8 cycles (``make test TESTS=lat_forward``).
+busy is queued and takes at least two cycles more. The unloaded SLC-hit read measures
+17 cycles (``make test TESTS=lat_slc_hit``) and the forward 8 cycles (``make
+test TESTS=lat_forward``).
 
 For the throughput target (3.2 beats per cycle on random SLC-hit reads with
 DAT out ready high 90% of cycles), each slice must finish 0.4 reads per

@@ -133,7 +133,12 @@ have testbenches in ``dv/unit/common``.
      - Random reads and masked writes against a byte-level array model.
        Every single-bit error of a clean and of a poisoned stored word, and
        a double-bit error on each bit, with stored code words and syndromes
-       from an encoder of the testbench.
+       from an encoder of the testbench. The request fields of every ECC
+       record against the entry that caused the read. One bank's requester
+       reads held behind long stretches of DAT out back-pressure while the
+       other banks read and write (data_bank_stall), and a reset with reads
+       and writes in flight. The unloaded read takes 4 cycles from request
+       to first beat.
      - in the tree, status kept by the test lists
    * - Tracker
      - Pools, chains, retry FIFOs, grant order, reservations, claim
