@@ -17,15 +17,14 @@ Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators on the RTL as
 shipped, except rand_io_mix_s1009, which fails in Verilator on a fault of
-the reference model and is marked ``known`` (issue 19). The swept seeds that
+the reference model and is marked ``known`` (issue 18). The swept seeds that
 failed before (rand_io_mix_s1001, rand_reset_s1001, rand_maint_s12 and
 rand_io_mix_s1015) failed on faults of the reference model, which are fixed
-(issues 15 and 19). The read data that rand_io_mix_s1001 once returned in the
+(issues 14 and 18). The read data that rand_io_mix_s1001 once returned in the
 second simulator came from an I/O write fault that was fixed before the last
 release (Lisburn-HN Verification Plan, seed sweep). The design passes ``make
 lint``, ``make elab``, ``make formal`` and ``make mutants``, and ``make
-synth`` meets the clock on the full top (issue 1). ``make pnr`` closes on ten of the eleven units and
-misses WC setup on the SLC data array (issue 2). The other
+synth`` meets the clock on the full top (issue 1). ``make pnr`` closes on each of the eleven units. The other
 items are unmet targets, steps of the release flow that have not been run
 or have not closed, and weaknesses found by reasoning or by the checks.
 
@@ -59,23 +58,6 @@ each.
        pipeline's init flag, and the range walk takes one cycle more before
        its first hold.
    * - 2
-     - The SLC data array misses WC setup by 643 ps between its banks
-     - ``lhn_slc_data``, laid out by ``make pnr TOP=lhn_slc_data`` on the
-       RTL of commit 2649ddb with the fanout limit and the port budgets
-       counted from a register clock pin, routes with no violation, is
-       proved, and meets hold at both corners and setup at BC, but misses WC
-       setup by 642.7 ps (total -194,560.1 ps). The recovery of ``rst_n`` at
-       its FIFO pointers, the worst path of the earlier run (-2,925 ps), now
-       meets WC by 660.3 ps. The failing paths run from the bank queues
-       through the shared read and write slots to the macros of another
-       bank, across a core of 986 um on a side that its 128 macros set. A
-       register stage at each bank for the macro's inputs and read data is
-       needed and was not made. It would add a cycle to an SLC hit, whose
-       latency of 17 cycles has one cycle of margin against its limit. This
-       is the second layout of the unit that misses. The other ten units
-       close, each with a proof of its routed netlist (Lisburn-HN Physical
-       Design, layout results).
-   * - 3
      - ``.ci/run`` misses its 30-minute aim on 2 cores, and took 112
        minutes there, under CI's limit of 120 minutes with little room for
        the suite to grow
@@ -112,7 +94,7 @@ each.
        14. Most of the top-level bench's C++ is the tracker entry, whose
        index parameter has its code emitted once for each of the 64 entries
        of each slice.
-   * - 4
+   * - 3
      - The formal proofs run at small sizes, and prove the tracker's line
        chains at 3 entries and the I/O write unit with increasing bursts only
      - The I/O write job proves the same-AWID issue order, that a write
@@ -156,7 +138,7 @@ each.
        SF entries read keep the ownership rules, which it proves for every
        entry written. The issue job uses the low three set bits, and the walk
        inputs of its harness are left free.
-   * - 5
+   * - 4
      - Some RAS outcomes are checked by unit benches only
      - At the top level, err_two_sf_ways counts two SF ways in error in one
        read, perr_bad_snp_state and perr_bad_snp_state_b cover
@@ -170,7 +152,7 @@ each.
        CLEAN answer whose state was replaced by O as leaving the holder in
        O, which the specification implies but does not state for rows O3
        and C3.
-   * - 6
+   * - 5
      - The testbench checks some RAS fields for consistency only, where the
        specification leaves them free
      - The injected syndromes, the MEM_READ and POISON_WR event units and
@@ -220,7 +202,7 @@ each.
        neither. SF and tag double-bit injections are made by the directed
        error tests only, because under traffic they are fatal and the
        specification requires a reset after them.
-   * - 7
+   * - 6
      - The register tests check some values of an injection loosely, where
        the specification leaves them free
      - reg_inject counts at least one event for a single-bit injection and
@@ -228,14 +210,14 @@ each.
        counted by every pass that reads its set, the writer's own later
        passes included. It accepts either candidate reader in the SF and tag
        captures, because the specification does not say whether the
-       writer's own row makes a completion pass (issue 6), and leaves the
+       writer's own row makes a completion pass (issue 5), and leaves the
        SLC way of tag and data captures unchecked, because the way a line
        takes is free. After a double-bit SF or tag injection it runs one
        read of the lost line and then resets the block, as the
        specification requires. reg_irq checks ``hn_irq`` exactly one cycle
        after each register write, but after an event only within the 16
        cycles in which the event must be logged.
-   * - 8
+   * - 7
      - sf_free_claim_rows does not tell a way freed at lookup from one
        freed in the completion pass
      - A lookup never takes a way held by a transaction that has looked up,
@@ -247,7 +229,7 @@ each.
        writing their way invalid at lookup, because the row's own way lock
        keeps the way from being taken until the row retires. Found by
        running it on that table.
-   * - 9
+   * - 8
      - An SF way found uncorrectable by the completion pass of a forwarded
        read leaves the new holder untracked
      - Rows R3, R4, R7 and R9 and a failed forward write the holders' SF
@@ -257,11 +239,11 @@ each.
        the fatal class. Found by reasoning, not run. The completion passes
        of partial writes and atomics take their row from the state their
        lookup found, which pipe_sf_lost and err_sf_lost_completion check.
-   * - 10
+   * - 9
      - lat_forward meets its 8-cycle limit with no margin
      - The registered fabric outputs added one cycle. It measured 8 cycles
        port to port.
-   * - 11
+   * - 10
      - A slice whose tracker enters retry can stay in retry at about 0.4
        DAT out beats per cycle
      - In retry every request of the class costs a RETRY, a CRD_GRANT and
@@ -276,7 +258,7 @@ each.
        every seed run, but traffic that fills the tracker with memory reads
        or snoops can still enter retry and stay there. Found by counting in
        a copy of the testbench, and measured in bw_slc_hit only.
-   * - 12
+   * - 11
      - Some design review cases are seen at the ports only in part, and
        c_clean_not_held needs a requester that breaks obligation 7
      - dr9_wb_reorder sees repeated writes of its line and out-of-order B
@@ -293,14 +275,14 @@ each.
        snoops of the line would be answered without data.
        request_all_slices reaches c_request_all_slices under one timing of
        its sweep, which is found anew for each seed.
-   * - 13
+   * - 12
      - The message model runs of ``make model`` miss their 300 s limit on
        a loaded machine
      - At a load average of 36 to 48 on 8 cores, lhn_msg_cores took 976 s
        and the other message runs 155 to 686 s (protocol models document,
        section 4). Before the table rows were changed they took 26 to 151 s
        at a load average of 2 to 5. Not measured again at a low load.
-   * - 14
+   * - 13
      - The seed sweep ran on the RTL of earlier commits, not on the RTL as
        shipped
      - ``make sweep`` ran every random scenario on 20 seeds in Verilator and
@@ -311,7 +293,7 @@ each.
        two cycles later than their own slice's. Its two other changes keep
        the widths of the shipped sizes. The sweep was not run again on it,
        and the top-level tests of ``make test`` are the runs made on it.
-   * - 15
+   * - 14
      - The reference model keeps one order of a line's waiting evictions
        where the outcomes seen cannot tell them apart
      - An eviction with no answer yet can be taken as served before a
@@ -326,7 +308,7 @@ each.
        rand_maint_s12 in Verilator, where a RETRY for an eviction taken as
        served was accepted with its holder left out, and a resent eviction
        was ranked as if it had no place in the order.
-   * - 16
+   * - 15
      - An I/O read is checked against a dirty copy's values only through
        the requester models' view of the copy
      - The reference keeps the spans in which a tracked copy held a line in
@@ -341,7 +323,7 @@ each.
        value at home is still accepted. The home serves no READ_ONCE of the
        line in those cycles, so only a home that broke the line's order
        could return it there unflagged. Found by reasoning, not run.
-   * - 17
+   * - 16
      - A unit's port budgets count from one of its own registers' clock
        pins, not from the full top's clock tree
      - ``port_reference.tcl`` counts every port delay of a unit from the
@@ -356,7 +338,7 @@ each.
        with the reference at 340.2 ps. Counted from the clock port instead,
        the tracker took 14,592 hold buffers after its clock tree and the
        pipeline missed WC setup by 1.2 ps at an output.
-   * - 18
+   * - 17
      - Some rules of the interface specification that show at the ports
        still have no check
      - Found by matching the rules of the Lisburn-HN Interface
@@ -371,7 +353,7 @@ each.
        reference model only the response, data and I/O paths were read for
        the matching, so the rules of the requester links that it alone
        checks were matched from its description in the verification plan.
-   * - 19
+   * - 18
      - rand_io_mix fails in Verilator on seed 1009 on a fault of the
        reference model, and failed on seed 1015 on another, now fixed
      - Both seeds fail with the test runner on the RTL of commit e1ae5fc,

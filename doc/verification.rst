@@ -971,7 +971,7 @@ fail in Verilator at cycles 1113 and 1028, as in the sweep, also with every
 start value zero or drawn from another seed, and pass in the second
 simulator at 20,000 cycles, where the testbench draws other I/O bursts from
 the same seed. Both failed on faults of the reference model (Lisburn-HN
-Known Issues, issue 19). With the fix of the first, seed 1015 passes in
+Known Issues, issue 18). With the fix of the first, seed 1015 passes in
 both simulators and stays in the test list as rand_io_mix_s1015. Seed 1009
 still fails at cycle 1113 on the second fault, which is not yet fixed, and
 stays in the test list as the known test rand_io_mix_s1009. With the fix,
