@@ -727,9 +727,10 @@ Total                                                                8
 
 The SLC-hit total meets the specification's 18 cycles with no margin, and
 only because the read takes the direct start. A read that finds its bank
-busy is queued and takes at least two cycles more. The unloaded SLC-hit read measures
-17 cycles (``make test TESTS=lat_slc_hit``) and the forward 8 cycles (``make
-test TESTS=lat_forward``).
+busy is queued and takes at least two cycles more. On the RTL of commit
+1bb6c41 the unloaded SLC-hit read measures 18 cycles (``make test
+TESTS=lat_slc_hit``) and the forward 8 cycles (``make test
+TESTS=lat_forward``), on their listed seeds in both simulators.
 
 For the throughput target (3.2 beats per cycle on random SLC-hit reads with
 DAT out ready high 90% of cycles), each slice must finish 0.4 reads per

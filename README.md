@@ -84,18 +84,22 @@ are in [doc/known_issues.rst](doc/known_issues.rst).
 
 | Target                                          | Limit        | Measured                | Measured by   |
 |-------------------------------------------------|--------------|-------------------------|---------------|
-| SLC-hit read, first beat after acceptance       | 18 cycles    | 17 cycles               | lat_slc_hit, seeds 1 to 19, 201 and 203 |
+| SLC-hit read, first beat after acceptance       | 18 cycles    | 18 cycles               | lat_slc_hit, seeds 201 and 1 to 3 (commit 1bb6c41) |
 | Forward, port to port beyond the owner's time   | 8 cycles     | 8 cycles                | lat_forward, seeds 1 to 19, 202 and 203 |
 | Forward, whole read less the owner's time       | 26 cycles    | 24 cycles               | lat_forward, seeds 1 to 19, 202 and 203 |
 | Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 4.00 min, median and max | bw_slc_hit, seeds 1 to 19 and 203 |
 | 16 RD_UNIQUE to one line, order and retries     | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line |
 | 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line_atomic |
-| Clock at the slow corner                        | 480 MHz (2,083 ps) | met, 23.2 ps of slack | make synth    |
+| Clock at the slow corner                        | 480 MHz (2,083 ps) | met, 10.2 ps of slack | make synth (commit 1bb6c41) |
 
-The clock figure is of one run of `make synth` on the RTL as shipped (commit
-f48aacd), in the synthesis estimate after buffering. Three runs on the RTL of
+The SLC-hit row and the clock figure are of the RTL of commit 1bb6c41, which
+gives each bank of the SLC data array its own stage and read data registers.
+lat_slc_hit was run on it on seeds 201 and 1 to 3 in both simulators, and
+seeds 4 to 19 have not been run on it. The clock figure is of one run of
+`make synth` on that RTL, in the synthesis estimate after buffering. The
+RTL as shipped before it (commit f48aacd) gave 23.2 ps. Three runs on the RTL of
 commits 2649ddb and 6ceead5 gave 25.3 ps. The full top has not been laid out.
-The synthesis figures of the full top (2,061,354 cells, 2,572,205 um2) are given
+The synthesis figures of the full top (2,108,182 cells, 2,579,876 um2 on commit 1bb6c41) are given
 with their paths in [syn/README.rst](syn/README.rst), and the layout of each
 unit by `make pnr` beside them.
 
