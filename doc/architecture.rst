@@ -741,6 +741,12 @@ per slice per cycle to random ports whose requesters hold ready high 90% of
 cycles (``make test TESTS=fabric_dato_throughput``), and the port egress
 buffers absorb the cycles with ready low.
 
+A data array bank starts at most one access every other cycle, so a slice
+reaches one beat per cycle only while two or more of its banks have reads
+queued. Random SLC-hit reads spread over the four banks, and bw_slc_hit
+measured 4.00 beats per cycle on the RTL of commit 1bb6c41 (seeds 203 and 1
+to 3, both simulators).
+
 Storage per slice is given in the following table, from the sizes of the
 package. Mbit and Kbit are 10^6 and 10^3 bits.
 
