@@ -24,8 +24,7 @@ rand_io_mix_s1001 once returned in the second simulator came from an I/O
 write fault that was fixed before the last release (Lisburn-HN Verification
 Plan, seed sweep). The design passes ``make
 lint``, ``make elab``, ``make formal`` and ``make mutants``, and ``make
-synth`` meets the clock on the full top (issue 1). ``make pnr`` closes on ten of the eleven units and
-misses WC setup on the SLC data array (issue 2). The other
+synth`` meets the clock on the full top (issue 1). ``make pnr`` closes on each of the eleven units. The other
 items are unmet targets, steps of the release flow that have not been run
 or have not closed, and weaknesses found by reasoning or by the checks.
 
@@ -45,36 +44,21 @@ each.
      - Reason
    * - 1
      - The full top meets 480 MHz at the slow corner in the synthesis
-       estimate only, by 23.2 ps
-     - Measured by ``make synth`` once on the RTL as shipped (commit
-       f48aacd), estimate after buffering, 2,061,354 cells, 2,572,205 um2,
-       with 23.2 ps of setup slack. Two runs on the RTL of commit 2649ddb
-       and one on that of commit 6ceead5 gave 25.3 ps. The worst path runs from a
-       flop straight to the slice's event output, so its slack is set by the
-       budget at the slice border and by placement. The worst path between
-       registers had 34.8 ps. Slack on single paths moved by 20 to 50 ps
+       estimate only, by 10.2 ps
+     - Measured by ``make synth`` once on the RTL of commit 1bb6c41, which
+       gives each bank of the SLC data array its own stage and read data
+       registers, estimate after buffering, 2,108,182 cells, 2,579,876 um2,
+       with 10.2 ps of setup slack. Its worst path runs from
+       ``fab_port_dati_ready`` to the DAT in FIFO of a port. The RTL of
+       commit f48aacd gave 23.2 ps, and two runs on the RTL of commit
+       2649ddb and one on that of commit 6ceead5 gave 25.3 ps, where the
+       worst path ran from a flop straight to the slice's event output and
+       the worst path between registers had 34.8 ps. Slack on single paths moved by 20 to 50 ps
        between runs of slightly different RTL, so the margin is small
        against that spread. The full top has not been laid out, so no
        routed timing exists. The slice's REQ ready rises one cycle after the
        pipeline's init flag, and the range walk takes one cycle more before
        its first hold.
-   * - 2
-     - The SLC data array misses WC setup by 643 ps between its banks
-     - ``lhn_slc_data``, laid out by ``make pnr TOP=lhn_slc_data`` on the
-       RTL of commit 2649ddb with the fanout limit and the port budgets
-       counted from a register clock pin, routes with no violation, is
-       proved, and meets hold at both corners and setup at BC, but misses WC
-       setup by 642.7 ps (total -194,560.1 ps). The recovery of ``rst_n`` at
-       its FIFO pointers, the worst path of the earlier run (-2,925 ps), now
-       meets WC by 660.3 ps. The failing paths run from the bank queues
-       through the shared read and write slots to the macros of another
-       bank, across a core of 986 um on a side that its 128 macros set. A
-       register stage at each bank for the macro's inputs and read data is
-       needed and was not made. It would add a cycle to an SLC hit, whose
-       latency of 17 cycles has one cycle of margin against its limit. This
-       is the second layout of the unit that misses. The other ten units
-       close, each with a proof of its routed netlist (Lisburn-HN Physical
-       Design, layout results).
    * - 3
      - ``.ci/run`` misses its 30-minute aim on 2 cores, and took 112
        minutes there, under CI's limit of 120 minutes with little room for

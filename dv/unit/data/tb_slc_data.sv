@@ -14,7 +14,7 @@ module tb_slc_data;
   localparam int unsigned Lines = 40;
   localparam int unsigned Ids = NUM_ENTRIES;
   localparam int unsigned Slots = WBB_LINES;
-  localparam int unsigned ReadLatency = 3;
+  localparam int unsigned ReadLatency = 4;
   localparam int unsigned WatchdogCycles = 2000;
 
   typedef enum int {
@@ -40,6 +40,7 @@ module tb_slc_data;
   int unsigned ready_pct;
   int unsigned read_pct;
   int unsigned write_pct;
+  int          stall_bank;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -47,6 +48,7 @@ module tb_slc_data;
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("read_pct=%d", read_pct)) read_pct = 45;
     if (!$value$plusargs("write_pct=%d", write_pct)) write_pct = 45;
+    if (!$value$plusargs("stall_bank=%d", stall_bank)) stall_bank = -1;
   end
 
   logic [63:0] rng_q;
@@ -134,10 +136,23 @@ module tb_slc_data;
   );
 
   // Tracker stand-in for the request fields of the entry named by an event
+  function automatic logic [PA_WIDTH-1:0] fill_addr(input int entry);
+    return PA_WIDTH'(64'h0000_5A00_0000 + 64'(entry) * 64);
+  endfunction
+
+  function automatic logic [PORT_ID_WIDTH-1:0] fill_port(input int entry);
+    return PORT_ID_WIDTH'(entry % NUM_PORTS);
+  endfunction
+
+  function automatic lhn_opcode_e fill_opcode(input int entry);
+    return lhn_opcode_e'(entry % 10);
+  endfunction
+
   always_comb begin
     trk_da_evt_fill        = '0;
-    trk_da_evt_fill.port   = PORT_ID_WIDTH'(int'(da_trk_evt_entry) % NUM_PORTS);
-    trk_da_evt_fill.opcode = lhn_opcode_e'(int'(da_trk_evt_entry) % 10);
+    trk_da_evt_fill.addr   = fill_addr(int'(da_trk_evt_entry));
+    trk_da_evt_fill.port   = fill_port(int'(da_trk_evt_entry));
+    trk_da_evt_fill.opcode = fill_opcode(int'(da_trk_evt_entry));
   end
 
   // ---------------------------------------------------------------------------
@@ -203,14 +218,16 @@ module tb_slc_data;
     logic [SLC_WAY_WIDTH-1:0]   way;
     logic [RAS_EXTRA_WIDTH-1:0] extra;
     logic [CodeCheckBits-1:0]   syndrome;
+    int                         entry;
   } event_t;
 
   event_t event_expect[$];
 
   // A beat read counts each word in error in its class and names the lowest
   // one. Injection inverts data bit 0, and bit 1 as well for a double error.
+  // The record names the entry that caused the read, a merge's write entry included
   task automatic expect_read_event(input int row, input logic [SLC_SET_WIDTH-1:0] set,
-                                   input logic [SLC_WAY_WIDTH-1:0] way);
+                                   input logic [SLC_WAY_WIDTH-1:0] way, input int entry);
     int singles;
     int doubles;
     singles = 0;
@@ -221,11 +238,11 @@ module tb_slc_data;
     end
     if (doubles != 0) begin
       event_expect.push_back('{ERR_DATA_UNCORR, set, way, RAS_EXTRA_WIDTH'(doubles - 1),
-                               code_syndrome(LaneBits'(3))});
+                               code_syndrome(LaneBits'(3)), entry});
     end
     if (singles != 0) begin
       event_expect.push_back('{ERR_DATA_CORR, set, way, RAS_EXTRA_WIDTH'(singles - 1),
-                               code_syndrome(LaneBits'(1))});
+                               code_syndrome(LaneBits'(1)), entry});
     end
   endtask
 
@@ -250,6 +267,13 @@ module tb_slc_data;
                        record.err_class, record.extra, record.syndrome, event_expect[found].extra,
                        event_expect[found].syndrome));
       end
+      if ((record.addr != fill_addr(event_expect[found].entry)) ||
+          (record.port != fill_port(event_expect[found].entry)) ||
+          (record.opcode != fill_opcode(event_expect[found].entry))) begin
+        fail($sformatf("event class %0d set %0d way %0d names addr %h port %0d opcode %0d, expected entry %0d",
+                       record.err_class, record.set, record.way, record.addr, record.port,
+                       record.opcode, event_expect[found].entry));
+      end
       event_expect.delete(found);
     end
   endtask
@@ -268,7 +292,7 @@ module tb_slc_data;
       any[word]  = |covered[word*8+:8];
     end
     merge = (any & ~full) != '0;
-    if (merge) expect_read_event(row, beat.set, beat.way);
+    if (merge) expect_read_event(row, beat.set, beat.way, int'(beat.entry));
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
       bit old_bad;
       old_bad = model_poison[row][word] || (model_inject[row][word] == INJ_DOUBLE);
@@ -309,6 +333,7 @@ module tb_slc_data;
   bit                                   slot_busy        [Slots];
   int                                   slot_id          [Slots];
   int                                   write_id_line    [  Ids];
+  int                                   id_bank          [  Ids];
 
   longint unsigned                      cycle;
   longint unsigned                      last_progress;
@@ -324,10 +349,42 @@ module tb_slc_data;
   longint unsigned                      latency_start;
   int                                   latency_measured;
 
+  // Bank stall: requester reads of one bank wait out long stretches of DAT
+  // out back-pressure, while reads and writes of the other banks go on
+  bit                                   stall_on;
+  int unsigned                          stall_left;
+  int unsigned                          stall_windows;
+  int unsigned                          stall_other_done;
+  int unsigned                          stall_bank_waits;
+
   task automatic fail(input string message);
     errors++;
     $error("%0d: %s", cycle, message);
   endtask
+
+  function automatic bit stalled_bank_waiting();
+    for (int id = 0; id < Ids; id++) begin
+      if (id_busy[id] && (id_kind[id] == KIND_PORT) && (id_bank[id] == stall_bank)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic count_other_bank(input int id);
+    if ((stall_bank >= 0) && (stall_left != 0) && (id_bank[id] != stall_bank) &&
+        stalled_bank_waiting()) begin
+      stall_other_done++;
+    end
+  endtask
+
+  // A line of the stalled bank or of another bank, for the stall test
+  function automatic int pick_line(input bit in_stalled_bank);
+    int line;
+    for (int tries = 0; tries < 64; tries++) begin
+      line = below(Lines);
+      if ((int'(line_set[line][BANK_WIDTH-1:0]) == stall_bank) == in_stalled_bank) return line;
+    end
+    return line;
+  endfunction
 
   function automatic int free_id();
     int free[$];
@@ -358,7 +415,7 @@ module tb_slc_data;
           id_known[id][beat][word]  = 1'b0;
         end
       end
-      expect_read_event(row, line_set[line], line_way[line]);
+      expect_read_event(row, line_set[line], line_way[line], id);
     end
     id_beats[id] = 0;
   endtask
@@ -367,7 +424,7 @@ module tb_slc_data;
                               input logic [WORDS_PER_BEAT-1:0] poison, input string what);
     for (int word = 0; word < WORDS_PER_BEAT; word++) begin
       if (id_known[id][beat][word] && !id_poison[id][beat][word] &&
-          (data[word*WORD_WIDTH+:WORD_WIDTH] != id_data[id][beat][word*WORD_WIDTH+:WORD_WIDTH])) begin
+          (data[word*WORD_WIDTH+:WORD_WIDTH] !== id_data[id][beat][word*WORD_WIDTH+:WORD_WIDTH])) begin
         fail($sformatf(
              "%s id %0d beat %0d word %0d data %h, expected %h",
              what,
@@ -379,7 +436,7 @@ module tb_slc_data;
              ));
       end
     end
-    if (poison != id_poison[id][beat]) begin
+    if (poison !== id_poison[id][beat]) begin
       fail($sformatf(
            "%s id %0d beat %0d poison %b, expected %b", what, id, beat, poison, id_poison[id][beat]
            ));
@@ -404,7 +461,7 @@ module tb_slc_data;
           fail($sformatf("requester beat header wrong for id %0d", id));
         end
         if (da_dout.beat != 1'(id_beats[id])) fail($sformatf("id %0d beat out of order", id));
-        if (da_dout.poison != (id_poison[id][da_dout.beat] != '0)) begin
+        if (da_dout.poison !== (id_poison[id][da_dout.beat] != '0)) begin
           fail($sformatf(
                "id %0d beat %0d poison %0b, expected words %b",
                id,
@@ -447,6 +504,7 @@ module tb_slc_data;
       if (!id_busy[id] || (id_kind[id] != KIND_BUF) || (id_beats[id] != BEATS_PER_LINE)) begin
         fail($sformatf("read done for id %0d before its beats", id));
       end
+      count_other_bank(id);
       id_busy[id] = 1'b0;
       reads_done++;
       last_progress = cycle;
@@ -465,6 +523,7 @@ module tb_slc_data;
         compare_beat(id, da_mem_wbb.beat, da_mem_wbb.data, da_mem_wbb.poison, "write-back");
         id_beats[id]++;
         if (id_beats[id] == BEATS_PER_LINE) begin
+          count_other_bank(id);
           id_busy[id]     = 1'b0;
           slot_busy[slot] = 1'b0;
           reads_done++;
@@ -479,6 +538,7 @@ module tb_slc_data;
       if (!id_busy[id] || (write_id_line[id] < 0) || (id_beats[id] != BEATS_PER_LINE)) begin
         fail($sformatf("write done for id %0d without its line", id));
       end
+      count_other_bank(id);
       id_busy[id]       = 1'b0;
       write_id_line[id] = -1;
       writes_done++;
@@ -581,6 +641,7 @@ module tb_slc_data;
     id_busy[id]       = 1'b1;
     id_beats[id]      = 0;
     write_id_line[id] = line;
+    id_bank[id]       = int'(line_set[line][BANK_WIDTH-1:0]);
     write_next        = make_beat(line, id, 0, mode);
     writes_issued++;
   endtask
@@ -590,6 +651,17 @@ module tb_slc_data;
   task automatic drive_inputs(input bit allow_reads, input bit allow_writes, input int force_mode);
     pipe_da_req_valid <= 1'b0;
     dout_da_ready     <= chance(ready_pct);
+    if (stall_on) begin
+      if (stall_left != 0) begin
+        stall_left--;
+        dout_da_ready <= 1'b0;
+        if (stalled_bank_waiting()) stall_bank_waits++;
+      end else if (chance(4)) begin
+        stall_left = 20 + below(60);
+        stall_windows++;
+        dout_da_ready <= 1'b0;
+      end
+    end
 
     // Reads only while space was advertised, which the design sees one cycle later
     if (allow_reads && da_pipe_space && chance(read_pct)) begin
@@ -597,6 +669,7 @@ module tb_slc_data;
       int line;
       id   = free_id();
       line = (read_force_line >= 0) ? read_force_line : below(Lines);
+      if ((stall_bank >= 0) && (read_force_line < 0)) line = pick_line(chance(25));
       if (id >= 0) begin
         lhn_da_req_t req;
         int          slot;
@@ -618,6 +691,13 @@ module tb_slc_data;
           default: req.dest = (slot >= 0) ? DEST_WBB : DEST_BUF;
         endcase
         if ((latency_id == -2) || (read_force_line >= 0)) req.dest = DEST_PORT;
+        if ((stall_bank >= 0) && (latency_id != -2) && (read_force_line < 0)) begin
+          if (int'(line_set[line][BANK_WIDTH-1:0]) == stall_bank) begin
+            req.dest = DEST_PORT;
+          end else if (req.dest == DEST_PORT) begin
+            req.dest = DEST_BUF;
+          end
+        end
         if (req.dest == DEST_WBB) begin
           req.wbb_slot    = WBB_SLOT_WIDTH'(slot);
           slot_busy[slot] = 1'b1;
@@ -626,6 +706,7 @@ module tb_slc_data;
         id_busy[id] = 1'b1;
         id_kind[id] = (req.dest == DEST_PORT) ? KIND_PORT : ((req.dest == DEST_BUF) ? KIND_BUF : KIND_WBB);
         id_port[id] = req.port;
+        id_bank[id] = int'(line_set[line][BANK_WIDTH-1:0]);
         snapshot(id, line);
         pipe_da_req_valid <= 1'b1;
         pipe_da_req       <= req;
@@ -644,9 +725,15 @@ module tb_slc_data;
       trk_da_wr_valid <= chance(70);
       trk_da_wr       <= write_next;
     end else if (allow_writes && chance(write_pct) && (free_id() >= 0)) begin
+      int line;
       write_mode = (force_mode >= 0) ? force_mode : below(5);
+      line = below(Lines);
+      if ((stall_bank >= 0) && (force_mode < 0)) begin
+        line = pick_line(chance(50));
+        if (int'(line_set[line][BANK_WIDTH-1:0]) == stall_bank) write_mode = 2 + below(2);
+      end
       if ((write_mode == 2) || (write_mode == 3)) merges++;
-      start_write(below(Lines), free_id(), write_mode);
+      start_write(line, free_id(), write_mode);
       trk_da_wr_valid <= chance(70);
       trk_da_wr       <= write_next;
     end else begin
@@ -952,6 +1039,54 @@ module tb_slc_data;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Reset in flight
+  // ---------------------------------------------------------------------------
+
+  // Reset is asserted while reads and writes are in the array. Nothing may come
+  // out after it, and whole lines written afterwards must read back.
+  task automatic reset_in_flight();
+    int unsigned reads_before;
+    int unsigned saved_write_pct;
+    saved_write_pct = write_pct;
+    ready_pct       = 100;
+    read_pct        = 100;
+    write_pct       = 60;
+    reads_before    = reads_issued;
+    while (reads_issued < reads_before + 4) step(1'b1, 1'b1, -1);
+    repeat (below(4)) step(1'b1, 1'b1, -1);
+
+    rst_n             <= 1'b0;
+    pipe_da_req_valid <= 1'b0;
+    trk_da_wr_valid   <= 1'b0;
+    for (int id = 0; id < Ids; id++) begin
+      id_busy[id]       = 1'b0;
+      write_id_line[id] = -1;
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_busy[slot] = 1'b0;
+    end
+    write_id    = -1;
+    write_taken = 1'b0;
+    event_expect.delete();
+    repeat (3) step(1'b0, 1'b0, -1);
+    rst_n <= 1'b1;
+    repeat (16) step(1'b0, 1'b0, -1);
+
+    for (int line = 0; line < Lines; line++) begin
+      write_line_now(line, 0);
+    end
+    drain();
+    for (int op = 0; op < 300; op++) begin
+      step(1'b1, 1'b0, -1);
+    end
+    drain();
+    if (event_expect.size() != 0)
+      fail($sformatf("%0d expected events never seen after reset", event_expect.size()));
+    write_pct = saved_write_pct;
+    $display("tb_slc_data: reset with reads in flight, %0d lines read back", reads_issued - reads_before);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
 
@@ -979,9 +1114,15 @@ module tb_slc_data;
     write_mode        = 0;
     latency_id        = -1;
     latency_measured  = -1;
+    stall_on          = 1'b0;
+    stall_left        = 0;
+    stall_windows     = 0;
+    stall_other_done  = 0;
+    stall_bank_waits  = 0;
     for (int id = 0; id < Ids; id++) begin
       id_busy[id]       = 1'b0;
       write_id_line[id] = -1;
+      id_bank[id]       = -1;
     end
     for (int slot = 0; slot < Slots; slot++) begin
       slot_busy[slot] = 1'b0;
@@ -1040,10 +1181,19 @@ module tb_slc_data;
     // Random reads and masked writes under output back-pressure
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("read_pct=%d", read_pct)) read_pct = 45;
+    stall_on = stall_bank >= 0;
     for (int op = 0; op < ops_total; op++) begin
       step(1'b1, 1'b1, -1);
     end
+    stall_on   = 1'b0;
+    stall_left = 0;
     drain();
+    if (stall_bank >= 0) begin
+      $display("tb_slc_data: bank %0d stalled in %0d windows, %0d cycles with its reads waiting, %0d lines of other banks done meanwhile",
+               stall_bank, stall_windows, stall_bank_waits, stall_other_done);
+      if ((stall_windows == 0) || (stall_bank_waits == 0)) fail("the bank stall was never set up");
+      if (stall_other_done == 0) fail("no other bank completed a line while the stalled bank waited");
+    end
 
     // Injected single and double errors, then reads and merges over them
     for (int round = 0; round < 16; round++) begin
@@ -1150,6 +1300,7 @@ module tb_slc_data;
     codeword_sweep(1'b0);
     codeword_sweep(1'b1);
     multi_word_errors();
+    reset_in_flight();
 
     $display("tb_slc_data: %0d reads, %0d line writes, %0d masked, %0d poisoned beats, %0d events",
              reads_done, writes_done, merges, poisoned_beats, events_seen);
