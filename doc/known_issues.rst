@@ -286,12 +286,13 @@ each.
        request_all_slices reaches c_request_all_slices under one timing of
        its sweep, which is found anew for each seed.
    * - 13
-     - The message model runs of ``make model`` miss their 300 s limit on
-       a loaded machine
-     - At a load average of 36 to 48 on 8 cores, lhn_msg_cores took 976 s
-       and the other message runs 155 to 686 s (protocol models document,
-       section 4). Before the table rows were changed they took 26 to 151 s
-       at a load average of 2 to 5. Not measured again at a low load.
+     - The model runs of ``make model`` meet their 300 s limit only on a
+       nearly idle machine
+     - At a load average of 3 to 7 on 8 cores every run finished within
+       its limit, the longest (lhn_msg_cores) in 107 s, and the target took
+       536 s (protocol models document, section 4). At a load average of
+       about 20, lhn_pipe_ways2 reached the limit and the target failed,
+       and at 36 to 48 lhn_msg_cores took 976 s. No model was cut down.
    * - 14
      - The seed sweep ran on the RTL of earlier commits, not on the RTL as
        shipped

@@ -808,18 +808,13 @@ answered without data are errors.
 4. Results
 ==========
 
-The results below are of the models as shipped, measured by ``make -C
-model`` with two verifier threads per run, after the table comparison
-passed.  The machine was shared with other jobs at a load average between
-36 and 48 on 8 cores, and under that load lhn_msg_cores did not finish
-within the target's limit of 300 s, so ``make model`` failed on it.  Every
-run was then repeated with the limit raised (``TIMEOUT=2400`` for
-lhn_msg_cores, ``TIMEOUT=1200`` for the others), and the times below are
-wall-clock times under that load.  Before the rows were changed the message
-runs took between 26 and 151 s at a load average between 2 and 5, for state
-counts within 2% of those below, and the unchanged pipeline model gave the
-same state counts as below in 4 to 126 s.  The 300 s limit was therefore not met in
-these runs, and it has not been measured again at a low load.
+The results below are of the models as shipped, measured by ``make model``
+with two verifier threads per run and the limit of 300 s per run, after the
+table comparison passed. The whole target took 536 s of wall-clock time, at
+a load average of 3 to 7 on 8 cores, and every run finished within its
+limit. An earlier run of the target at a load average of about 20 stopped
+lhn_pipe_ways2 at the limit, so the times below hold only on a machine that
+is nearly idle. No model was cut down.
 
 .. list-table::
    :header-rows: 1
@@ -831,35 +826,35 @@ these runs, and it has not been measured again at a low load.
      - Result
    * - lhn_msg_cores
      - 1,557,872
-     - 976
+     - 107
      - passed
    * - lhn_msg_classes
      - 1,739,154
-     - 686
+     - 79
      - passed
    * - lhn_msg_io
      - 1,236,883
-     - 503
+     - 64
      - passed
    * - lhn_msg_atomics
      - 835,317
-     - 389
+     - 43
      - passed
    * - lhn_msg_maint
      - 326,657
-     - 155
+     - 18
      - passed
    * - lhn_pipe_ways2
      - 1,362,062
-     - 394
+     - 88
      - passed
    * - lhn_pipe_ways1
      - 86,358
-     - 14
+     - 3
      - passed
    * - lhn_pipe_slc1
      - 576,585
-     - 97
+     - 25
      - passed
 
 During development, single-line faults were put into copies of the models
