@@ -262,31 +262,64 @@ only when it writes the word whole.
 Retry and credit grants
 -----------------------
 
-Retry is per class (general and eviction). A request without the resend
-flag is accepted only if its class has a free entry, no retried request of
-the class is waiting in the retry FIFO, and no granted reservation of the
-class that is still unfilled can be for its line. Otherwise it gets RETRY,
-and the slice appends the port number to the class's retry FIFO. The lines
-of retried requests are counted in 256 hash buckets from the retry until the
-resend is linked, and a full bucket stays set until no retried request is
-left. A request of another line therefore passes unfilled reservations, and
-the class leaves retry once its FIFO has drained. A freed entry is reserved
-for the head of the matching FIFO and granted with CRD_GRANT. A freed general entry
-goes to the eviction FIFO when the general FIFO is empty. A resend is always
-accepted into its reserved entry and is linked in grant order. A resend
-that arrives early waits unlinked until every older reservation of its class
-has been filled, which obligation 6 bounds. Chain order is therefore
-first-arrival order and no request is retried twice. Each FIFO holds 17 x
-64 port numbers, the most that can be outstanding, in RAM.
+Admission is decided per class (general and eviction) in the request stage,
+which holds one request at a time. A request without the resend flag (a
+newcomer) is accepted when its class has a free entry that no grant takes
+in the same cycle, no retried request of the class waits in the retry FIFO
+(or the held newcomer has its turn, below), and no retried request of the
+class that is not yet linked can be for its line. The lines of retried
+requests are counted in 256 hash buckets from the retry until the resend is
+linked, and a full bucket stays set until no retried request is left. A
+resend is always accepted into its reserved entry and is linked in grant
+order. A resend that arrives early waits unlinked until every older
+reservation of its class has been filled, which obligation 6 bounds.
 
-A request without the resend flag is held in the request stage, neither
-accepted nor retried, while 16 or more chain heads wait for their lookup. The
-pipeline takes one pass per cycle, so such a request would not be looked up
-sooner, and an entry taken early only brings its class closer to retry. A
-class in retry costs a RETRY, a CRD_GRANT and a resend per request, and it
-stays in retry for as long as newcomers arrive before its FIFO drains. The
-held request keeps its port's request slot, and the heads drain without any
-new request, so the hold always ends.
+A newcomer that cannot be accepted is held in the request stage, neither
+accepted nor retried, and a hold counter counts its cycles there. The hold
+ends in retry at once when any of the following holds:
+
+* the hold counter has reached 64;
+* a retried request of the class that is not yet linked can be for its line;
+* no entry of the class's pool is linked (for the eviction class, no
+  eviction entry, and no general entry while the general FIFO is empty);
+* the class's stall flag is set.
+
+The stall flag of a class is set when a hold of that class ends at the
+bound, and cleared in the first cycle in which an entry of the class's pool
+is free. While it is set, newcomers of the class are retried at once, so a
+slice whose entries stop freeing drains its ports' request queues at one
+request per cycle, as before the hold existed. The hold counter and the
+stall flags are reset with the rest of the control state, and a request in
+the request stage at reset is lost with every other request in the slice.
+
+The retry FIFO and a held newcomer share the freed entries of a class in
+turn. A turn flag per class is set by each grant of the class and cleared
+when a newcomer of the class is accepted. From its second cycle of hold, a
+held newcomer whose class's turn flag is set claims the class. The grant
+stage then does not grant that class, and the newcomer takes the next free
+entry. A held general newcomer also keeps free general entries from the
+eviction FIFO. Resends are never held, but they queue behind a held
+newcomer in the fabric. A held newcomer waits for at most two frees of
+linked entries while retried requests wait, and the third condition above
+ends a hold that only a queued resend could end.
+
+A class therefore enters retry only when no entry of its pool frees for 64
+cycles, when the stage sees a newcomer for a line that has a retried request
+waiting, or when every entry of the class waits for a resend. Because a
+held newcomer admits no newcomer behind it, a class in retry leaves it as
+soon as its FIFO has been granted, even while the requesters keep every
+txn_id in use. Each FIFO holds 17 x 64 port numbers, the most that can be
+outstanding, in RAM.
+
+A freed entry is reserved for the head of the matching FIFO and granted with
+CRD_GRANT. A freed general entry goes to the eviction FIFO when the general
+FIFO is empty and no general newcomer is held. Chain order is first-arrival
+order for each line and no request is retried twice.
+
+A newcomer is also held, for at most the same 64 cycles, while 16 or more
+chain heads wait for their lookup. The pipeline takes one pass per cycle,
+so such a request would not be looked up sooner, and an entry taken early
+only brings its class closer to retry.
 
 Slice pipeline
 --------------
@@ -653,6 +686,19 @@ one-beat-per-cycle data path. The DAT out fabric alone carries 0.997 beats
 per slice per cycle to random ports whose requesters hold ready high 90% of
 cycles (``make test TESTS=fabric_dato_throughput``), and the port egress
 buffers absorb the cycles with ready low.
+
+At that rate a loaded slice frees 0.4 entries per cycle, about one entry
+every 2.5 cycles, so a newcomer held for a full class waits a few cycles and
+the 64-cycle hold bound is reached only when the slice stops freeing
+entries. A memory read keeps its entry for its 72-cycle memory latency and
+about 25 cycles of lookup, data and acknowledgment. Keeping 36 memory reads
+in flight over that latency is 0.5 reads per cycle, which holds about 49 of
+the 50 general entries, so an entry left reserved for a resend costs
+memory reads directly. In retry a
+request costs a RETRY, a CRD_GRANT and a resend. With the slice's RSP out
+at one message per cycle, a read and its eviction then take five RSP out
+messages and the slice falls to about 0.4 DAT out beats per cycle, which
+is why admission holds a newcomer rather than retrying it.
 
 Storage per slice is given in the following table, from the sizes of the
 package. Mbit and Kbit are 10^6 and 10^3 bits.

@@ -718,28 +718,61 @@ are little endian, and a 64-bit word of the line occupies bytes 8w to
 Retry and credit grants
 -----------------------
 
-Each slice has two retry classes, GENERAL and EVICT. A request without the
-resend flag is retried when its class has no free tracker entry, when a
-retried request of that class is still waiting for its grant, or when a
-granted reservation of that class has not yet been filled. An eviction may
-use a general entry. RETRY returns the txn_id, slice and class. The slice
-keeps its retried requests in first-retry order per class, and as entries
-free up it sends CRD_GRANT to the port of the oldest one, reserving an
-entry for it. A resend (resend = 1) is always accepted into the reserved
-entry and is never retried, so no request is retried more than once. A
-freed general entry goes to the EVICT class when no general request is
-waiting.
+Each slice has two retry classes, GENERAL and EVICT. An eviction may use a
+general entry. A request without the resend flag (a new request) is
+accepted when its class has a free tracker entry, no retried request of
+that class waits for its grant, and no retried request of that class that
+may be for its line is still waiting for its grant or its resend.
+Otherwise it is held or retried as described in this section. RETRY
+returns the txn_id, slice and class. The slice keeps its retried requests
+in first-retry order per class, and as entries free up it sends CRD_GRANT
+to the port of the oldest one, reserving an entry for it. A resend
+(resend = 1) is always accepted into the reserved entry and is never
+retried or held, so no request is retried more than once. A freed general
+entry goes to the EVICT class when no general request is waiting or held.
+
+A new request that cannot be accepted is held at the front of its slice's
+request queue, neither accepted nor retried, while the conditions of the
+following list hold. It is accepted as soon as it can be, and otherwise
+retried when the first of them fails.
+
+1. It has been held for fewer than 64 cycles.
+2. No retried request of its class that may be for its line is waiting for
+   its grant or its resend.
+3. An entry of its class is in use by a transaction that can finish
+   without any further request to the slice.
+4. No earlier request of its class has been held for 64 cycles and
+   retried without an entry of its class freeing since.
+
+A request is also held, for at most 64 cycles in all, while 16 transactions
+of the slice wait for their first lookup. The 64 cycles of a hold run from
+the first cycle in which the request is at the front of the queue. A
+request that is retried at the end of its hold sends its RETRY as soon as
+the slice's RSP out queue has room. With RSP out ready at the port, the
+RETRY is valid at the requester's port no later than 80 cycles after the
+port accepted the request, when no other request to the slice is ahead of
+it. Requests behind a held request wait in their ports' request queues for
+that slice. Requests to other slices are not held by it, but a port's REQ
+credits are shared by its queues for the four slices.
+
+While a request is held and retried requests of its class wait for their
+grants, the freed entries of the class go in turn to the oldest retried
+request and to the held request. A held request can therefore take an entry
+ahead of retried requests of other lines, but never ahead of one of its own
+line. A class with retried requests waiting leaves retry once its waiting
+requests have been granted, because a held request admits no other new
+request behind it.
 
 A class can be granted in a cycle in which the RETRY of its oldest retried
 request has been sent, an entry of its pool is free (for EVICT, an eviction
-entry, or a general entry while no general request waits), the CRD_GRANT
-can be sent and the class's reservation queue has room. A class is held
-back in at most two such cycles between its grants, one to load the head of
-its retry FIFO from RAM and one for a grant to the other class, and its
-grants follow first-retry order. A retried request with k retried requests
-of the same slice and class ahead of it therefore receives its CRD_GRANT
-within 2(k + 1) cycles in which its class can be granted but is not, and k
-is at most 1,087 (17 x 64 - 1).
+entry, or a general entry while no general request waits or is held), the
+CRD_GRANT can be sent and the class's reservation queue has room. A class is
+held back in at most three such cycles between its grants, one to load the
+head of its retry FIFO from RAM, one for a grant to the other class and one
+for an entry taken by a held request. Its grants follow first-retry order. A
+retried request with k retried requests of the same slice and class ahead
+of it therefore receives its CRD_GRANT within 3(k + 1) cycles in which its
+class can be granted but is not, and k is at most 1,087 (17 x 64 - 1).
 
 ======
 Snoops
@@ -1440,9 +1473,9 @@ given in the following table.
      - Order free, on one slice or on different slices.
    * - Retried requests
      - Served in first-retry order per slice and class. A new request of
-       that class is retried while any retried request or unfilled
-       reservation of the class waits, so it cannot overtake. No request is
-       retried twice.
+       that class is retried while a retried request of the class that
+       may be for its line waits, so it cannot overtake one of its own
+       line (section 6.2). No request is retried twice.
    * - 16 requesters with RD_UNIQUE or ATOMIC to one line
      - Completed in first-arrival order, each retried at most once.
    * - Two sharers upgrade one line
