@@ -263,63 +263,70 @@ Retry and credit grants
 -----------------------
 
 Admission is decided per class (general and eviction) in the request stage,
-which holds one request at a time. A request without the resend flag (a
-newcomer) is accepted when its class has a free entry that no grant takes
-in the same cycle, no retried request of the class waits in the retry FIFO
-(or the held newcomer has its turn, below), and no retried request of the
+which holds one request at a time. The general class uses the general pool.
+The eviction class uses the eviction pool, and the general pool while the
+general FIFO is empty and no general newcomer is held. A request without
+the resend flag (a newcomer) is accepted when its class has a free entry
+that no grant takes in the same cycle, the class's retry FIFO is empty or
+the newcomer holds the class's claim (below), and no retried request of the
 class that is not yet linked can be for its line. The lines of retried
 requests are counted in 256 hash buckets from the retry until the resend is
 linked, and a full bucket stays set until no retried request is left. A
 resend is always accepted into its reserved entry and is linked in grant
-order. A resend that arrives early waits unlinked until every older
+order. A resend that arrives early waits parked until every older
 reservation of its class has been filled, which obligation 6 bounds.
 
 A newcomer that cannot be accepted is held in the request stage, neither
-accepted nor retried, and a hold counter counts its cycles there. The hold
-ends in retry at once when any of the following holds:
+accepted nor retried, and a hold counter counts its cycles there. It is
+retried in the first cycle in which one of the following holds:
 
 * the hold counter has reached 64;
-* a retried request of the class that is not yet linked can be for its line;
-* no entry of the class's pool is linked (for the eviction class, no
-  eviction entry, and no general entry while the general FIFO is empty);
-* the class's stall flag is set.
+* the line buckets show a retried request of the class, not yet linked,
+  that can be for its line;
+* no entry of the class's pool is linked, so only a resend could free one;
+* no entry of the class's pool has been free for 16 cycles.
 
-The stall flag of a class is set when a hold of that class ends at the
-bound, and cleared in the first cycle in which an entry of the class's pool
-is free. While it is set, newcomers of the class are retried at once, so a
-slice whose entries stop freeing drains its ports' request queues at one
-request per cycle, as before the hold existed. The hold counter and the
-stall flags are reset with the rest of the control state, and a request in
-the request stage at reset is lost with every other request in the slice.
+A counter per class counts the cycles since an entry of the class's pool
+was last free, and saturates at 16. The last condition lets a slice whose
+entries free slowly retry its newcomers as it did before the hold, so that
+its requests do not sit in the ports' shared REQ slots. A loaded slice
+frees an entry every few cycles and holds its newcomers instead. The hold
+counter and the idle counters are reset with the rest of the control state,
+and a request in the request stage at reset is lost with every other
+request in the slice.
 
 The retry FIFO and a held newcomer share the freed entries of a class in
 turn. A turn flag per class is set by each grant of the class and cleared
-when a newcomer of the class is accepted. From its second cycle of hold, a
-held newcomer whose class's turn flag is set claims the class. The grant
-stage then does not grant that class, and the newcomer takes the next free
-entry. A held general newcomer also keeps free general entries from the
-eviction FIFO. Resends are never held, but they queue behind a held
-newcomer in the fabric. A held newcomer waits for at most two frees of
-linked entries while retried requests wait, and the third condition above
-ends a hold that only a queued resend could end.
+when a newcomer of the class is accepted. A newcomer that has been held for
+at least one cycle claims its class when the class's turn flag is set, it
+is not held for the lookup backlog, and no back-invalidation, deferred
+resend or maintenance entry takes the link CAM in that cycle. The grant
+stage does not grant a claimed class, so a free entry of the class goes to
+the newcomer in that cycle, and a claim never leaves an entry unused. A
+held general newcomer also keeps free general entries from the eviction
+FIFO. Resends are never held, but they queue behind a held newcomer in the
+fabric. The third condition above ends a hold that only a queued resend
+could end.
 
-A class therefore enters retry only when no entry of its pool frees for 64
-cycles, when the stage sees a newcomer for a line that has a retried request
-waiting, or when every entry of the class waits for a resend. Because a
-held newcomer admits no newcomer behind it, a class in retry leaves it as
-soon as its FIFO has been granted, even while the requesters keep every
-txn_id in use. Each FIFO holds 17 x 64 port numbers, the most that can be
-outstanding, in RAM.
+A class therefore enters retry when no entry of its pool frees for 16
+cycles, when a newcomer's line can have a retried request waiting, or when
+every entry of the class waits for a resend. A held newcomer keeps every
+newcomer behind it from being retried, so the FIFO of a class in retry is
+granted at least every second free and empties, and the class leaves retry.
+Each FIFO holds 17 x 64 port numbers, the most that can be outstanding, in
+RAM.
 
 A freed entry is reserved for the head of the matching FIFO and granted with
 CRD_GRANT. A freed general entry goes to the eviction FIFO when the general
 FIFO is empty and no general newcomer is held. Chain order is first-arrival
 order for each line and no request is retried twice.
 
-A newcomer is also held, for at most the same 64 cycles, while 16 or more
-chain heads wait for their lookup. The pipeline takes one pass per cycle,
-so such a request would not be looked up sooner, and an entry taken early
-only brings its class closer to retry.
+A newcomer is also held while 16 or more chain heads wait for their lookup,
+within the same 64 cycles. The pipeline takes one pass per cycle, so such a
+request would not be looked up sooner, and an entry taken early only brings
+its class closer to retry. A newcomer held for the backlog makes no claim.
+When its hold reaches the bound it is accepted if it can be, and otherwise
+retried.
 
 Slice pipeline
 --------------

@@ -221,3 +221,85 @@ the following table, with the state of the RTL.
        it from the SF. Writes and atomics on failed base data are answered
        ERROR.
      - sr4_mem_err_read (top level): passes in both simulators.
+
+================
+Admission review
+================
+
+The admission rule that holds a new request for a full class, rather than
+retrying it at once, was reviewed before its RTL by a reviewer who had not
+worked on the tracker. The reviewer worked cases through the specification
+and the architecture and reported each fault with a failing case. The
+findings, the fixes made before the RTL and the checks that cover them are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 31 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - AR-1
+     - A newcomer held for the lookup backlog claimed its class and stopped
+       the grants while entries were free. With the general FIFO holding
+       A, B and C, five general entries free and 16 heads waiting for
+       lookup, A lost every cycle of the backlog against a bound of three,
+       and a backlog lasting 64 cycles let the class grant about once per
+       65 cycles. A back-invalidation, a deferred resend or a maintenance
+       link taking the link CAM blocked the grant in the same way.
+     - major
+     - A newcomer claims its class only when it is held for lack of an
+       entry and the request stage owns the link CAM in that cycle, so a
+       claim never leaves a free entry unused. A newcomer held for the
+       backlog makes no claim, and at the bound it is accepted if it can
+       be.
+     - Assertions in the request stage's checker (a claim with a free entry
+       of its class is taken in that cycle) and in the grant checker (at
+       most three grantable cycles held back between grants, 3(k + 1) per
+       retried request), in every tracker unit and top-level run.
+   * - AR-2
+     - A slow slice took every port's shared REQ slots and throttled the
+       other three. With the general class freeing one entry every 30
+       cycles, every held newcomer was accepted within 60 cycles, so no
+       hold timed out. All four REQ slots of all 16 ports then held
+       requests to that slice, and a request to an idle slice waited for
+       about 16 of its admissions.
+     - major
+     - A newcomer is retried once no entry of its class's pool has been
+       free for 16 cycles, so a slice that frees entries more slowly than
+       that retries its newcomers at once, as before the hold. A slice that
+       frees an entry at least every 16 cycles can still fill the shared
+       slots. That remainder is listed in the known issues. A REQ slot per
+       slice at the port would remove it and is not made here.
+     - tracker_hold (unit): a newcomer that finds its class full with no
+       entry freed for 16 cycles is retried without a hold.
+   * - AR-3
+     - The port-level bound of 80 cycles for the RETRY of a held request
+       did not hold with only the requester's own RSP out ready. A RETRY
+       shares the slice's RSP out queue with responses to every port, so
+       another port holding ready low with responses of that slice queued
+       delayed it without bound. The same block stopped CRD_GRANT.
+     - major
+     - The specification gives the 80-cycle bound with RSP out ready at
+       every port, and says that a RETRY leaves through the slice's RSP
+       out queue like any response. The hold itself still ends after 64
+       cycles in the request stage.
+     - tracker_hold (unit) measures the 64-cycle bound in the request
+       stage. The request stage's checker asserts it in every run.
+   * - AR-4
+     - The specification contradicted itself. It accepted a new request
+       only when no retried request of its class waited, and also gave
+       freed entries in turn to a held request. It rested condition 2 on a
+       line hash that it did not define, cleared the stall flag on a
+       different event from the architecture, and described the eviction
+       class's pool in two ways.
+     - minor
+     - The specification defines each class's pool once, accepts a held
+       request in its turn, and states that a request for another line may
+       also be retried for a hash match, either outcome being correct. The
+       stall flag is replaced by the 16-cycle idle condition, stated the
+       same way in both documents.
+     - None needed

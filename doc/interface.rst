@@ -719,60 +719,71 @@ Retry and credit grants
 -----------------------
 
 Each slice has two retry classes, GENERAL and EVICT. An eviction may use a
-general entry. A request without the resend flag (a new request) is
-accepted when its class has a free tracker entry, no retried request of
-that class waits for its grant, and no retried request of that class that
-may be for its line is still waiting for its grant or its resend.
-Otherwise it is held or retried as described in this section. RETRY
-returns the txn_id, slice and class. The slice keeps its retried requests
-in first-retry order per class, and as entries free up it sends CRD_GRANT
-to the port of the oldest one, reserving an entry for it. A resend
-(resend = 1) is always accepted into the reserved entry and is never
-retried or held, so no request is retried more than once. A freed general
-entry goes to the EVICT class when no general request is waiting or held.
+general entry. The pool of GENERAL is the general entries. The pool of
+EVICT is the eviction entries, together with the general entries while no
+general request waits for its grant or is held. A request without the
+resend flag (a new request) is accepted, held or retried. It is accepted
+when its class has a free entry and no retried request of its class waits
+for its grant, or when it is held and has its turn (below). It is never
+accepted ahead of a retried request of its own line that has not yet been
+resent.
+
+RETRY returns the txn_id, slice and class. The slice keeps its retried
+requests in first-retry order per class, and as entries free up it sends
+CRD_GRANT to the port of the oldest one, reserving an entry for it. A resend
+(resend = 1) is always accepted into the reserved entry and is never retried
+or held, so no request is retried more than once. A freed general entry
+goes to the EVICT class when no general request is waiting or held.
 
 A new request that cannot be accepted is held at the front of its slice's
-request queue, neither accepted nor retried, while the conditions of the
-following list hold. It is accepted as soon as it can be, and otherwise
-retried when the first of them fails.
+request queue, neither accepted nor retried, while all the conditions of
+the following list hold. It is retried in the first cycle in which one of
+them fails.
 
 1. It has been held for fewer than 64 cycles.
-2. No retried request of its class that may be for its line is waiting for
-   its grant or its resend.
-3. An entry of its class is in use by a transaction that can finish
-   without any further request to the slice.
-4. No earlier request of its class has been held for 64 cycles and
-   retried without an entry of its class freeing since.
+2. No retried request of its class that has not yet been resent may be for
+   its line. The slice compares lines by a hash, so a request can also be
+   retried here for a retried request of another line, and either outcome
+   is then correct.
+3. An entry of its class's pool holds a transaction that needs no further
+   request to finish, that is, an entry that is neither free, nor reserved
+   for a resend, nor holding a resend that waits for an older one.
+4. An entry of its class's pool has been free in at least one of the last
+   16 cycles.
 
-A request is also held, for at most 64 cycles in all, while 16 transactions
-of the slice wait for their first lookup. The 64 cycles of a hold run from
-the first cycle in which the request is at the front of the queue. A
-request that is retried at the end of its hold sends its RETRY as soon as
-the slice's RSP out queue has room. With RSP out ready at the port, the
-RETRY is valid at the requester's port no later than 80 cycles after the
-port accepted the request, when no other request to the slice is ahead of
-it. Requests behind a held request wait in their ports' request queues for
-that slice. Requests to other slices are not held by it, but a port's REQ
-credits are shared by its queues for the four slices.
+A new request is also held while 16 transactions of the slice wait for
+their first lookup, within the same 64 cycles. The cycles of a hold are
+counted from the first cycle in which the request is at the front of the
+queue. A request that is retried sends its RETRY through the slice's RSP
+out queue like any response. With RSP out ready at every port, the RETRY of
+a request held for the full 64 cycles is valid at its port no later than 80
+cycles after the port accepted the request, when no other request to the
+slice is ahead of it.
 
-While a request is held and retried requests of its class wait for their
-grants, the freed entries of the class go in turn to the oldest retried
-request and to the held request. A held request can therefore take an entry
-ahead of retried requests of other lines, but never ahead of one of its own
-line. A class with retried requests waiting leaves retry once its waiting
-requests have been granted, because a held request admits no other new
-request behind it.
+While retried requests of its class wait for their grants, a held request
+takes a free entry only when a CRD_GRANT of its class has been sent since a
+new request of the class was last accepted, and it then takes the next free
+entry ahead of the oldest retried request. Freed entries therefore go in
+turn to the retried requests and to the held requests. A held request waits
+for at most two such entries, and a class in retry leaves it once its
+waiting requests have been granted, because a held request keeps every new
+request behind it from being retried.
+
+The requests behind a held request wait in the fabric and in their ports'
+REQ slots. A port shares its four REQ slots among the four slices, so a
+slice that holds requests can delay a port's requests to the other slices
+until the slots that it fills move on.
 
 A class can be granted in a cycle in which the RETRY of its oldest retried
-request has been sent, an entry of its pool is free (for EVICT, an eviction
-entry, or a general entry while no general request waits or is held), the
-CRD_GRANT can be sent and the class's reservation queue has room. A class is
-held back in at most three such cycles between its grants, one to load the
-head of its retry FIFO from RAM, one for a grant to the other class and one
-for an entry taken by a held request. Its grants follow first-retry order. A
-retried request with k retried requests of the same slice and class ahead
-of it therefore receives its CRD_GRANT within 3(k + 1) cycles in which its
-class can be granted but is not, and k is at most 1,087 (17 x 64 - 1).
+request has been sent, an entry of its pool is free, the CRD_GRANT can be
+sent and the class's reservation queue has room. A class is held back in at
+most three such cycles between its grants, one to load the head of its
+retry FIFO from RAM, one for a grant to the other class and one for an
+entry taken by a held request in its turn. Its grants follow first-retry
+order. A retried request with k retried requests of the same slice and
+class ahead of it therefore receives its CRD_GRANT within 3(k + 1) cycles
+in which its class can be granted but is not, and k is at most 1,087
+(17 x 64 - 1).
 
 ======
 Snoops
