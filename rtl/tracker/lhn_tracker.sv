@@ -157,6 +157,11 @@ module lhn_tracker
   logic                                                     event_binv_freed;
 
   logic              [    NUM_CLASSES-1:0]                  retry_waiting;
+  logic              [    NUM_CLASSES-1:0]                  retry_queued;
+  logic                                                     retry_line_pending;
+  logic              [    NUM_CLASSES-1:0]                  retry_granted;
+  logic              [    NUM_CLASSES-1:0]                  hold_claim;
+  logic                                                     hold_general;
   logic              [    NUM_CLASSES-1:0]                  link_head_valid;
   logic              [    NUM_CLASSES-1:0][ENTRY_WIDTH-1:0] link_head_entry;
   logic              [    NUM_CLASSES-1:0]                  link_pop;
@@ -348,6 +353,11 @@ module lhn_tracker
       .link_head_valid     (link_head_valid),
       .link_head_entry     (link_head_entry),
       .grant_reserve       (reserve_en),
+      .retry_queued        (retry_queued),
+      .retry_line_pending  (retry_line_pending),
+      .retry_granted       (retry_granted),
+      .hold_claim          (hold_claim),
+      .hold_general        (hold_general),
       .retry_push_valid    (retry_push_valid),
       .retry_push_class    (retry_push_class),
       .retry_push_id       (retry_push_id),
@@ -380,24 +390,29 @@ module lhn_tracker
   assign request_line = resend_error_req.req.addr[PA_WIDTH-1:LINE_OFFSET_WIDTH];
 
   lhn_trk_grant u_grant (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .entry_view      (entry_view),
-      .request_line    (request_line),
-      .retry_push_valid(retry_push_valid),
-      .retry_push_class(retry_push_class),
-      .retry_push_id   (retry_push_id),
-      .retry_sent      (retry_sent),
-      .link_pop        (link_pop),
-      .link_head_valid (link_head_valid),
-      .link_head_entry (link_head_entry),
-      .retry_waiting   (retry_waiting),
-      .reserve_en      (reserve_en),
-      .reserve_id      (reserve_id),
-      .reserve_class   (reserve_class),
-      .grant_valid     (grant_valid),
-      .grant_notice    (grant_notice),
-      .grant_ready     (grant_ready)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_view        (entry_view),
+      .request_line      (request_line),
+      .retry_push_valid  (retry_push_valid),
+      .retry_push_class  (retry_push_class),
+      .retry_push_id     (retry_push_id),
+      .retry_sent        (retry_sent),
+      .link_pop          (link_pop),
+      .link_head_valid   (link_head_valid),
+      .link_head_entry   (link_head_entry),
+      .retry_waiting     (retry_waiting),
+      .retry_queued      (retry_queued),
+      .retry_line_pending(retry_line_pending),
+      .retry_granted     (retry_granted),
+      .hold_claim        (hold_claim),
+      .hold_general      (hold_general),
+      .reserve_en        (reserve_en),
+      .reserve_id        (reserve_id),
+      .reserve_class     (reserve_class),
+      .grant_valid       (grant_valid),
+      .grant_notice      (grant_notice),
+      .grant_ready       (grant_ready)
   );
 
   // ---------------------------------------------------------------------------

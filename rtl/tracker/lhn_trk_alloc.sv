@@ -41,6 +41,11 @@ module lhn_trk_alloc
     input  logic              [NUM_CLASSES-1:0]                  link_head_valid,
     input  logic              [NUM_CLASSES-1:0][ENTRY_WIDTH-1:0] link_head_entry,
     input  logic              [NUM_ENTRIES-1:0]                  grant_reserve,
+    input  logic              [NUM_CLASSES-1:0]                  retry_queued,
+    input  logic                                                 retry_line_pending,
+    input  logic              [NUM_CLASSES-1:0]                  retry_granted,
+    output logic              [NUM_CLASSES-1:0]                  hold_claim,
+    output logic                                                 hold_general,
     output logic                                                 retry_push_valid,
     output lhn_retry_class_e                                     retry_push_class,
     output lhn_trk_retry_id_t                                    retry_push_id,
@@ -84,6 +89,13 @@ module lhn_trk_alloc
 
   // Chain heads waiting for their lookup at which newcomers are held
   localparam int unsigned BacklogLimit = 16;
+
+  // Cycles a newcomer may be held, and cycles without a free entry of its
+  // class after which it is retried
+  localparam int unsigned HoldCycles = 64;
+  localparam int unsigned HoldCountWidth = $clog2(HoldCycles + 1);
+  localparam int unsigned IdleCycles = 16;
+  localparam int unsigned IdleCountWidth = $clog2(IdleCycles + 1);
 
   typedef enum logic [2:0] {
     LINK_NONE    = 3'd0,
@@ -147,6 +159,19 @@ module lhn_trk_alloc
 
   logic                                   a1_newcomer;
   logic                                   a1_hold;
+  logic                                   a1_backlog;
+  logic                                   a1_line_busy;
+  logic                                   a1_fifo_clear;
+  logic                                   a1_may_hold;
+
+  logic             [ HoldCountWidth-1:0] hold_count_q;
+  logic                                   hold_expired;
+  logic                                   held_q;
+  logic                                   link_free;
+  logic             [    NUM_CLASSES-1:0] turn_q;
+  logic             [    NUM_CLASSES-1:0] class_idle;
+  logic             [    NUM_CLASSES-1:0] class_live;
+  logic             [    NUM_CLASSES-1:0] class_freed;
   logic                                   a1_accept;
   logic                                   a1_retry;
   logic                                   a1_resend_hit;
@@ -193,10 +218,8 @@ module lhn_trk_alloc
   // Lookup backlog
   // ---------------------------------------------------------------------------
 
-  // A newcomer is held, neither taken nor retried, while 16 heads wait for
-  // their lookup. Taking it would not start its lookup sooner, and a tracker
-  // filled this way enters retry, which costs a RETRY, a CRD_GRANT and a resend
-  // per request for as long as newcomers arrive before the retry FIFO drains.
+  // A newcomer is also held while 16 heads wait for their lookup, because
+  // taking it would not start its lookup sooner
   always_comb begin
     waiting_count = '0;
     for (int index = 0; index < NUM_ENTRIES; index++) begin
@@ -267,15 +290,28 @@ module lhn_trk_alloc
     a1_req.txn_id      = a1_msg.req.txn_id;
   end
 
-  assign a1_class     = class_of(a1_msg.req.opcode);
-  assign a1_newcomer  = !a1_msg.req.resend;
-  assign a1_hold      = a1_newcomer && backlog_full_q;
-
+  assign a1_class = class_of(a1_msg.req.opcode);
+  assign a1_newcomer = !a1_msg.req.resend;
   assign pick_request = (a1_class == CLASS_EVICT) ? pick_evict : pick_general;
 
-  // A newcomer waits behind every retried request of its class, granted or not
-  assign a1_accept    = a1_newcomer && !a1_hold && !retry_waiting[a1_class] && (|pick_request);
-  assign a1_retry     = a1_newcomer && !a1_hold && !a1_accept;
+  // A retried request of the class not yet linked may be for this line
+  assign a1_line_busy = retry_line_pending && retry_waiting[a1_class];
+
+  // Retried requests of the class wait for a grant, unless the held newcomer has its turn
+  assign a1_fifo_clear = !retry_queued[a1_class] || hold_claim[a1_class];
+
+  assign hold_expired = (hold_count_q == HoldCountWidth'(HoldCycles));
+  assign a1_backlog = backlog_full_q && !hold_expired;
+
+  assign a1_accept = a1_newcomer && !a1_backlog && !a1_line_busy && a1_fifo_clear &&
+                     (|pick_request);
+
+  // Holding is useful only while an entry of the class can free without a request
+  assign a1_may_hold = !hold_expired && !a1_line_busy && class_live[a1_class] &&
+                       !class_idle[a1_class];
+
+  assign a1_hold = a1_valid && a1_newcomer && !a1_accept && (a1_backlog || a1_may_hold);
+  assign a1_retry = a1_newcomer && !a1_accept && !a1_hold;
 
   always_comb begin
     for (int index = 0; index < NUM_ENTRIES; index++) begin
@@ -294,6 +330,86 @@ module lhn_trk_alloc
   assign a1_needs_link = a1_accept || a1_resend_head;
   assign a1_needs_notice = a1_retry || a1_resend_error;
   assign a1_takes = a1_accept || a1_resend_hit;
+
+  // ---------------------------------------------------------------------------
+  // Hold of newcomers
+  // ---------------------------------------------------------------------------
+
+  // An eviction may also wait for a general entry that no general retry takes
+  always_comb begin
+    class_live[CLASS_GENERAL] = |(is_linked & GENERAL_POOL);
+    class_live[CLASS_EVICT]    = (|(is_linked & EVICT_POOL)) ||
+                                 (!retry_queued[CLASS_GENERAL] && (|(is_linked & GENERAL_POOL)));
+    class_freed[CLASS_GENERAL] = |(is_free & GENERAL_POOL);
+    class_freed[CLASS_EVICT] = |(is_free & (EVICT_POOL | GENERAL_POOL));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_count_q <= '0;
+      held_q       <= 1'b0;
+    end else begin
+      held_q <= a1_hold;
+      if (a1_done) begin
+        hold_count_q <= '0;
+      end else if (a1_hold) begin
+        hold_count_q <= hold_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Cycles since an entry of the class was last free. A class that frees
+  // entries more slowly than this retries its newcomers at once, so that
+  // they do not sit in the ports' shared REQ slots.
+  logic [NUM_CLASSES-1:0][IdleCountWidth-1:0] idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= '0;
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (class_freed[class_index]) begin
+          idle_q[class_index] <= '0;
+        end else if (!class_idle[class_index]) begin
+          idle_q[class_index] <= idle_q[class_index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      class_idle[class_index] = (idle_q[class_index] == IdleCountWidth'(IdleCycles));
+    end
+  end
+
+  // Freed entries go in turn to the retry FIFO and to a held newcomer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q <= '0;
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (retry_granted[class_index]) begin
+          turn_q[class_index] <= 1'b1;
+        end else if (a1_done && a1_accept && (a1_class == lhn_retry_class_e'(class_index))) begin
+          turn_q[class_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A claim is made only in a cycle in which the request stage owns the link
+  // CAM, so a free entry of the class is always taken by the newcomer
+  assign link_free = !binv_valid_q && !defer_valid_q && !(maint_trk_req_valid && (|free_maint));
+
+  always_comb begin
+    hold_claim = '0;
+    if (a1_valid && held_q && !backlog_full_q && link_free) begin
+      hold_claim[a1_class] = turn_q[a1_class];
+    end
+  end
+
+  assign hold_general = a1_valid && held_q && !backlog_full_q && (a1_class == CLASS_GENERAL);
 
   // ---------------------------------------------------------------------------
   // Back-invalidation stage

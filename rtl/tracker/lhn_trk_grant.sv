@@ -31,6 +31,13 @@ module lhn_trk_grant
     output logic [NUM_CLASSES-1:0]                  link_head_valid,
     output logic [NUM_CLASSES-1:0][ENTRY_WIDTH-1:0] link_head_entry,
     output logic [NUM_CLASSES-1:0]                  retry_waiting,
+    output logic [NUM_CLASSES-1:0]                  retry_queued,
+    output logic                                    retry_line_pending,
+    output logic [NUM_CLASSES-1:0]                  retry_granted,
+
+    // A held newcomer's claim on the next free entry of its class
+    input logic [NUM_CLASSES-1:0] hold_claim,
+    input logic                   hold_general,
 
     // Reservation of a free entry
     output logic              [NUM_ENTRIES-1:0] reserve_en,
@@ -197,6 +204,7 @@ module lhn_trk_grant
     assign link_head_entry[class_index] = link_out_entry[class_index];
     assign retry_waiting[class_index] = !fifo_empty[class_index] ||
                                         (!link_empty[class_index] && line_pending);
+    assign retry_queued[class_index] = !fifo_empty[class_index];
     assign class_ready[class_index]     = fifo_head_valid[class_index] && link_in_ready[class_index] &&
                                           grant_ready;
   end
@@ -275,6 +283,7 @@ module lhn_trk_grant
   end
 
   assign line_pending = (bucket_count_q[bucket_of(request_line)] != '0);
+  assign retry_line_pending = line_pending;
 
   // ---------------------------------------------------------------------------
   // Grant choice
@@ -286,14 +295,18 @@ module lhn_trk_grant
     end
   end
 
-  // A general entry serves the eviction FIFO only while no general request waits in the FIFO
+  // A general entry serves the eviction FIFO only while no general request
+  // waits in the FIFO or is held. A class whose held newcomer has its turn
+  // leaves the free entry to it.
   assign free_general = is_free & GENERAL_POOL;
   assign evict_pool_free = is_free & EVICT_POOL;
 
-  assign class_can[CLASS_GENERAL] = class_ready[CLASS_GENERAL] && (|free_general);
-  assign class_can[CLASS_EVICT]   = class_ready[CLASS_EVICT] &&
+  assign class_can[CLASS_GENERAL] = class_ready[CLASS_GENERAL] && !hold_claim[CLASS_GENERAL] &&
+                                    (|free_general);
+  assign class_can[CLASS_EVICT]   = class_ready[CLASS_EVICT] && !hold_claim[CLASS_EVICT] &&
                                     ((|evict_pool_free) ||
-                                     (fifo_empty[CLASS_GENERAL] && (|free_general)));
+                                     (fifo_empty[CLASS_GENERAL] && !hold_general &&
+                                      (|free_general)));
 
   always_comb begin
     if (class_can[CLASS_GENERAL] && class_can[CLASS_EVICT]) begin
@@ -335,6 +348,8 @@ module lhn_trk_grant
       link_push[chosen] = 1'b1;
     end
   end
+
+  assign retry_granted            = fifo_pop;
 
   assign reserve_en               = granting ? chosen_entry : '0;
   assign reserve_id               = fifo_head_id[chosen];

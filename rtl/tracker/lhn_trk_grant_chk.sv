@@ -12,7 +12,7 @@ module lhn_trk_grant_chk
     parameter  int unsigned BUCKETS         = 256,
     localparam int unsigned RetryCountWidth = $clog2(RETRY_DEPTH + 1),
     localparam int unsigned LinkCountWidth  = $clog2(LINK_DEPTH + 1),
-    localparam int unsigned BudgetWidth     = $clog2(2 * RETRY_DEPTH + 1),
+    localparam int unsigned BudgetWidth     = $clog2(3 * RETRY_DEPTH + 1),
     localparam int unsigned BucketWidth     = $clog2(BUCKETS),
     localparam int unsigned BucketCountWidth = 3,
     localparam int unsigned PendingWidth    = $clog2(NUM_CLASSES * (RETRY_DEPTH + LINK_DEPTH) + 1),
@@ -44,7 +44,8 @@ module lhn_trk_grant_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input lhn_trk_notice_t                                      grant_notice,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                                 grant_ready
+    input logic                                                 grant_ready,
+    input logic                                                 hold_general
 );
 
   logic [NUM_ENTRIES-1:0] is_free;
@@ -64,7 +65,7 @@ module lhn_trk_grant_chk
   logic [NUM_CLASSES-1:0] head_sent;
   logic [NUM_CLASSES-1:0] pool_free;
   logic [NUM_CLASSES-1:0] could_grant;
-  logic [NUM_CLASSES-1:0][1:0] wait_q;
+  logic [NUM_CLASSES-1:0][2:0] wait_q;
   logic [NUM_CLASSES-1:0] order_ok;
   logic [NUM_CLASSES-1:0] link_ok;
   logic [NUM_CLASSES-1:0] progress_ok;
@@ -165,14 +166,14 @@ module lhn_trk_grant_chk
 
   // RETRY messages leave in retry order, so the oldest request's has left
   // once fewer are unsent than queued. A general entry serves an eviction
-  // only while no general request waits.
+  // only while no general request waits or is held.
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       head_sent[class_index] = (unsent_count_q[class_index] < retry_count_q[class_index]);
     end
     pool_free[CLASS_GENERAL] = (is_free & GENERAL_POOL) != '0;
     pool_free[CLASS_EVICT]   = ((is_free & EVICT_POOL) != '0) ||
-                               ((retry_count_q[CLASS_GENERAL] == '0) &&
+                               ((retry_count_q[CLASS_GENERAL] == '0) && !hold_general &&
                                 ((is_free & GENERAL_POOL) != '0));
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       could_grant[class_index] = head_sent[class_index] && pool_free[class_index] &&
@@ -188,7 +189,7 @@ module lhn_trk_grant_chk
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         if (granted[class_index]) begin
           wait_q[class_index] <= '0;
-        end else if (could_grant[class_index] && (wait_q[class_index] != 2'd3)) begin
+        end else if (could_grant[class_index] && (wait_q[class_index] != 3'd7)) begin
           wait_q[class_index] <= wait_q[class_index] + 1'b1;
         end
       end
@@ -200,7 +201,7 @@ module lhn_trk_grant_chk
   // ---------------------------------------------------------------------------
 
   // A request with k retried requests of its class ahead is granted within
-  // 2(k + 1) cycles in which its class could be granted but was not
+  // 3(k + 1) cycles in which its class could be granted but was not
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       held_back[class_index] = could_grant[class_index] && !granted[class_index];
@@ -227,7 +228,7 @@ module lhn_trk_grant_chk
         for (int slot = 0; slot < RETRY_DEPTH; slot++) begin
           if (pushed[class_index] && (retry_tail_q[class_index] == slot)) begin
             retry_live_q[class_index][slot]   <= 1'b1;
-            retry_budget_q[class_index][slot] <= BudgetWidth'(2 * (32'(retry_count_q[class_index]) -
+            retry_budget_q[class_index][slot] <= BudgetWidth'(3 * (32'(retry_count_q[class_index]) -
                                                  32'(granted[class_index]) + 1));
           end else if (granted[class_index] && (retry_head_q[class_index] == slot)) begin
             retry_live_q[class_index][slot] <= 1'b0;
@@ -371,7 +372,7 @@ module lhn_trk_grant_chk
       link_ok[class_index] = (link_head_valid[class_index] == (link_count_q[class_index] != '0)) &&
                              (!link_head_valid[class_index] ||
                               (link_head_entry[class_index] == link_oldest[class_index]));
-      progress_ok[class_index] = (wait_q[class_index] <= 2'd2);
+      progress_ok[class_index] = (wait_q[class_index] <= 3'd3);
     end
 
     reserve_ok = 1'b1;
@@ -383,7 +384,8 @@ module lhn_trk_grant_chk
       end else if ((is_free & EVICT_POOL) != '0) begin
         reserve_ok &= (reserve_en & ~EVICT_POOL) == '0;
       end else begin
-        reserve_ok &= ((reserve_en & ~GENERAL_POOL) == '0) && (retry_count_q[CLASS_GENERAL] == '0);
+        reserve_ok &= ((reserve_en & ~GENERAL_POOL) == '0) && (retry_count_q[CLASS_GENERAL] == '0) &&
+                      !hold_general;
       end
     end
 
@@ -396,9 +398,9 @@ module lhn_trk_grant_chk
 
   // Each grant must go to the oldest retried request of its class whose RETRY
   // has left, so every retried request is granted once and in retry order.
-  // Reservations must link in grant order. A class must be granted within two
-  // cycles in which it could be, one to load its FIFO head from RAM and one
-  // for a grant to the other class.
+  // Reservations must link in grant order. A class must be granted within three
+  // cycles in which it could be, one to load its FIFO head from RAM, one for a
+  // grant to the other class and one for an entry taken by a held newcomer.
   always @(posedge clk) begin
     if (rst_n) begin
       a_grant_order :
@@ -513,5 +515,6 @@ bind lhn_trk_grant lhn_trk_grant_chk #(
     .reserve_class   (reserve_class),
     .grant_valid     (grant_valid),
     .grant_notice    (grant_notice),
-    .grant_ready     (grant_ready)
+    .grant_ready     (grant_ready),
+    .hold_general    (hold_general)
 );
