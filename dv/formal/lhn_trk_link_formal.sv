@@ -33,6 +33,11 @@ module lhn_trk_link_formal
 
   logic                                                 first_cycle_q = 1'b1;
   logic              [NUM_CLASSES-1:0]                  retry_waiting;
+  logic              [NUM_CLASSES-1:0]                  retry_queued;
+  logic                                                 retry_line_pending;
+  logic              [NUM_CLASSES-1:0]                  retry_granted;
+  logic              [NUM_CLASSES-1:0]                  hold_claim;
+  logic                                                 hold_general;
   logic              [NUM_CLASSES-1:0]                  link_head_valid;
   logic              [NUM_CLASSES-1:0][ENTRY_WIDTH-1:0] link_head_entry;
   logic              [NUM_ENTRIES-1:0]                  reserve_en;
@@ -77,6 +82,11 @@ module lhn_trk_link_formal
       .link_head_valid     (link_head_valid),
       .link_head_entry     (link_head_entry),
       .grant_reserve       (reserve_en),
+      .retry_queued        (retry_queued),
+      .retry_line_pending  (retry_line_pending),
+      .retry_granted       (retry_granted),
+      .hold_claim          (hold_claim),
+      .hold_general        (hold_general),
       .retry_push_valid    (retry_push_valid),
       .retry_push_class    (retry_push_class),
       .retry_push_id       (retry_push_id),
@@ -122,6 +132,11 @@ module lhn_trk_link_formal
       .link_head_valid (link_head_valid),
       .link_head_entry (link_head_entry),
       .retry_waiting   (retry_waiting),
+      .retry_queued      (retry_queued),
+      .retry_line_pending(retry_line_pending),
+      .retry_granted     (retry_granted),
+      .hold_claim        (hold_claim),
+      .hold_general      (hold_general),
       .reserve_en      (reserve_en),
       .reserve_id      (reserve_id),
       .reserve_class   (reserve_class),
