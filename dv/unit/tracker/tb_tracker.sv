@@ -10,6 +10,9 @@ module tb_tracker;
   localparam int WatchdogCycles = 20000;
   localparam int ResultLatency = 4;
   localparam int HistoryCycles = 8;
+  // Hold bound and idle window of the request stage, from the specification
+  localparam int HoldCycles = 64;
+  localparam int IdleCycles = 16;
   localparam int PipeWriteDelay = 3;
   localparam int MaxTxns = 8192;
   localparam logic [1:0] SliceId = 2'd1;
@@ -62,6 +65,8 @@ module tb_tracker;
     int          seq;
     int          first_cycle;
     bit          retried;
+    int          retry_cycle;
+    int          grant_cycle;
     bit          resent;
     int          entry;
     bit          presented;
@@ -185,6 +190,7 @@ module tb_tracker;
   logic                     pass_valid;
   lhn_pass_t                pass;
   lhn_pipe_busy_t           busy;
+  logic                     maint_stall;
   logic                     result_valid;
   lhn_pass_result_t         result;
   logic                     lock_valid;
@@ -313,7 +319,7 @@ module tb_tracker;
       .trk_maint_idle           (maint_idle),
       .maint_trk_hold_valid     (1'b0),
       .maint_trk_hold_group     ('0),
-      .maint_trk_stall          (1'b0),
+      .maint_trk_stall          (maint_stall),
       .maint_trk_bank_block     ('0),
       .trk_maint_window         (unused_maint_window),
       .maint_trk_pass_armed     (1'b0),
@@ -1486,7 +1492,8 @@ module tb_tracker;
         if (int'(rsp_msg.rsp.retry_class) != txns[t].cls) begin
           fail($sformatf("txn %0d retried in the wrong class", t));
         end
-        txns[t].retried = 1'b1;
+        txns[t].retried     = 1'b1;
+        txns[t].retry_cycle = now;
         retried_q[txns[t].port*2+txns[t].cls].push_back(t);
         foreach (arrivals[index]) begin
           if ((arrivals[index].txn == t) && !arrivals[index].resend) begin
@@ -1507,6 +1514,7 @@ module tb_tracker;
           return;
         end
         t = retried_q[port*2+cls].pop_front();
+        txns[t].grant_cycle = now;
         req_q.push_back('{txn: t, resend: 1'b1, due: now + rand_range(1, knob_resend_delay)});
       end
       default: begin
@@ -1826,9 +1834,8 @@ module tb_tracker;
     end
   endfunction
 
-  // A newcomer waits behind every retried request of its class that has no
-  // grant yet, and behind a granted one of its own line until that one is
-  // resent. It may pass a granted request of another line.
+  // A newcomer waits behind a retried request of its own line until that one
+  // is resent. It may pass retried requests of other lines, granted or not.
   function automatic void resolve_arrivals();
     while (arrivals.size() != 0) begin
       arrival_t head;
@@ -1857,13 +1864,6 @@ module tb_tracker;
         model_unfilled[txns[t].cls].push_back(t);
       end else begin
         accepted_count++;
-        if (model_fifo[txns[t].cls].size() != 0) begin
-          fail($sformatf(
-               "txn %0d accepted while %0d retried requests of its class wait for a grant",
-               t,
-               model_fifo[txns[t].cls].size()
-               ));
-        end
         foreach (model_unfilled[txns[t].cls][index]) begin
           if (txns[model_unfilled[txns[t].cls][index]].line == txns[t].line) begin
             fail($sformatf(
@@ -2549,6 +2549,7 @@ module tb_tracker;
     rsp_ready         = 1'b1;
     dout_ready        = 1'b1;
     busy              = '0;
+    maint_stall       = 1'b0;
     result_valid      = 1'b0;
     result            = '0;
     lock_valid        = 1'b0;
@@ -2820,6 +2821,163 @@ module tb_tracker;
     drain("pools");
   endtask
 
+  // Hold of a newcomer for a full class, its idle window and bound, and the
+  // sharing of freed entries between the retry FIFO and a held newcomer
+  task automatic wait_resolved(input int t, input int limit, input string what);
+    int start;
+    start = now;
+    while (!txns[t].retried && !txns[t].presented) begin
+      @(posedge clk);
+      if (now - start > limit) begin
+        fail($sformatf("%s: txn %0d neither retried nor presented in %0d cycles", what, t, limit));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_taken(input int t);
+    if ((t < 0) || (t >= txn_count)) begin
+      fail($sformatf("waiting on unknown txn %0d", t));
+      return;
+    end
+    while (txns[t].seq < 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic run_hold();
+    int held[$];
+    int stream[$];
+    int at_once;
+    int windowed;
+    int waiting;
+    int first;
+    int queued;
+    int passing;
+    int direct;
+    int spacing;
+
+    knob_hold             = 1'b1;
+    knob_replay_percent   = 0;
+    knob_complete_percent = 0;
+    knob_rsp_ready        = 100;
+    knob_resend_delay     = 1;
+
+    for (int count = 0; count < 50; count++) begin
+      held.push_back(new_request(count % 16, OP_RD_SHARED, count));
+    end
+    while (lookups < 50) begin
+      @(posedge clk);
+    end
+    wait_cycles(IdleCycles + 4);
+
+    // No general entry free for the idle window: retried without a hold
+    at_once = new_request(0, OP_RD_SHARED, 50);
+    wait_resolved(at_once, 4 * IdleCycles, "idle class");
+    direct = txns[at_once].retry_cycle - txns[at_once].first_cycle;
+
+    // After a free, held until the idle window closes
+    ack_q.push_back('{txn: held[0], due: now + 2});
+    while (!txns[at_once].presented) begin
+      @(posedge clk);
+    end
+    windowed = new_request(1, OP_RD_SHARED, 51);
+    wait_resolved(windowed, 4 * IdleCycles, "windowed hold");
+    if (!txns[at_once].retried || !txns[windowed].retried) begin
+      fail("a newcomer for a full general pool was not retried");
+    end else if ((txns[windowed].retry_cycle - txns[windowed].first_cycle <= direct) ||
+                 (txns[windowed].retry_cycle - txns[windowed].first_cycle > direct + IdleCycles)) begin
+      fail($sformatf("newcomer retried %0d cycles after it was taken, %0d without a hold, window %0d",
+                     txns[windowed].retry_cycle - txns[windowed].first_cycle, direct, IdleCycles));
+    end
+
+    // A held newcomer takes the next freed entry without a RETRY
+    ack_q.push_back('{txn: held[1], due: now + 2});
+    while (!txns[windowed].presented) begin
+      @(posedge clk);
+    end
+    waiting = new_request(2, OP_RD_SHARED, 52);
+    wait_taken(waiting);
+    wait_cycles(2);
+    if (txns[waiting].retried || txns[waiting].presented) begin
+      fail("newcomer for a full pool neither held nor kept waiting");
+    end
+    ack_q.push_back('{txn: held[2], due: now + 1});
+    wait_resolved(waiting, 4 * IdleCycles, "held newcomer");
+    if (txns[waiting].retried) begin
+      fail("held newcomer retried although an entry freed within the idle window");
+    end
+
+    // The retry FIFO and a held newcomer take freed entries in turn
+    first  = new_request(3, OP_RD_SHARED, 53);
+    queued = new_request(4, OP_RD_SHARED, 54);
+    wait_resolved(first, 4 * IdleCycles, "first of the FIFO");
+    wait_resolved(queued, 4 * IdleCycles, "second of the FIFO");
+    if (!txns[first].retried || !txns[queued].retried) begin
+      fail("newcomers for a full pool with no free entry were not retried");
+    end
+    for (int count = 0; count < 4; count++) begin
+      ack_q.push_back('{txn: held[3+count], due: now + 2 + 10 * count});
+    end
+    while (txns[first].grant_cycle == 0) begin
+      @(posedge clk);
+    end
+    passing = new_request(5, OP_RD_SHARED, 55);
+    wait_resolved(passing, 4 * IdleCycles, "newcomer with its turn");
+    while (txns[queued].grant_cycle == 0) begin
+      @(posedge clk);
+    end
+    if (txns[passing].retried) begin
+      fail("held newcomer with its turn retried");
+    end else if (txns[passing].lookup_cycle >= txns[queued].grant_cycle) begin
+      fail("retried request granted ahead of the held newcomer with its turn");
+    end
+    if (txns[queued].grant_cycle <= txns[first].grant_cycle) begin
+      fail("retried newcomers granted out of retry order");
+    end
+
+    // Let most of the pool go
+    for (int position = 7; position < 40; position++) begin
+      ack_q.push_back('{txn: held[position], due: now + 2 + position});
+    end
+    while (!txns[held[39]].final_done) begin
+      @(posedge clk);
+    end
+    wait_cycles(10);
+
+    // With lookups stopped, every newcomer after 16 waiting heads is held to
+    // the bound. Each spends its held cycles and one deciding cycle in the
+    // stage, so the requests behind it are taken that many cycles apart.
+    maint_stall = 1'b1;
+    for (int count = 0; count < 20; count++) begin
+      stream.push_back(new_request(count % 16, OP_RD_SHARED, 7 + count));
+    end
+    wait_taken(stream[19]);
+    spacing = txns[stream[19]].first_cycle - txns[stream[18]].first_cycle;
+    if (spacing != HoldCycles + 1) begin
+      fail($sformatf("requests behind a backlog hold taken %0d cycles apart, bound is %0d held",
+                     spacing, HoldCycles));
+    end
+    $display("hold: %0d cycles to RETRY without a hold, backlog hold %0d cycles", direct, spacing);
+    maint_stall = 1'b0;
+
+    // Release everything
+    foreach (stream[position]) begin
+      while (!txns[stream[position]].presented) begin
+        @(posedge clk);
+      end
+    end
+    for (int position = 40; position < held.size(); position++) begin
+      ack_q.push_back('{txn: held[position], due: now + 2 + position});
+    end
+    for (int index = 50; index < txn_count; index++) begin
+      if (!txns[index].final_done) begin
+        ack_q.push_back('{txn: index, due: now + 60 + index});
+      end
+    end
+    drain("hold");
+  endtask
+
   // A claimed back-invalidation goes behind the line's looked-up entry and ahead of the rest
   task automatic run_claim();
     int first;
@@ -2980,6 +3138,9 @@ module tb_tracker;
       end
       "pools": begin
         run_pools();
+      end
+      "hold": begin
+        run_hold();
       end
       "claim": begin
         run_claim();
