@@ -2875,6 +2875,10 @@ module tb_tracker;
     at_once = new_request(0, OP_RD_SHARED, 50);
     wait_resolved(at_once, 4 * IdleCycles, "idle class");
     direct = txns[at_once].retry_cycle - txns[at_once].first_cycle;
+    if (!txns[at_once].retried || (direct >= IdleCycles)) begin
+      fail($sformatf("newcomer for an idle full class held, RETRY %0d cycles after it was taken",
+                     direct));
+    end
 
     // After a free, held until the idle window closes
     ack_q.push_back('{txn: held[0], due: now + 2});
