@@ -256,10 +256,15 @@ given in the following table.
        claim never leaves a free entry unused. A newcomer held for the
        backlog makes no claim, and at the bound it is accepted if it can
        be.
-     - Assertions in the request stage's checker (a claim with a free entry
-       of its class is taken in that cycle) and in the grant checker (at
-       most three grantable cycles held back between grants, 3(k + 1) per
-       retried request), in every tracker unit and top-level run.
+     - The request stage's checker asserts that a claim with a free entry
+       of its class takes it in that cycle (a_claim_taken), and the grant
+       checker bounds the grantable cycles held back at three between
+       grants and 3(k + 1) per retried request. Both held in every tracker
+       unit test, fair_one_line, fair_one_line_atomic,
+       dr2_fair_background, rand_tracker_full, bw_slc_hit, smoke_read,
+       rst_mid_traffic and mem_reads_general_pool, in both simulators. No
+       directed case sets 16 waiting heads with retried requests waiting
+       and entries free.
    * - AR-2
      - A slow slice took every port's shared REQ slots and throttled the
        other three. With the general class freeing one entry every 30
@@ -274,8 +279,11 @@ given in the following table.
        frees an entry at least every 16 cycles can still fill the shared
        slots. That remainder is listed in the known issues. A REQ slot per
        slice at the port would remove it and is not made here.
-     - tracker_hold (unit): a newcomer that finds its class full with no
-       entry freed for 16 cycles is retried without a hold.
+     - tracker_hold (unit): a newcomer for a full class with no entry free
+       for 16 cycles is retried without a hold, and one that arrives after
+       a free is held until the window closes. Passes in both simulators.
+       The remaining shared-slot case (Lisburn-HN Known Issues, issue 20)
+       has no test.
    * - AR-3
      - The port-level bound of 80 cycles for the RETRY of a held request
        did not hold with only the requester's own RSP out ready. A RETRY
@@ -287,8 +295,12 @@ given in the following table.
        every port, and says that a RETRY leaves through the slice's RSP
        out queue like any response. The hold itself still ends after 64
        cycles in the request stage.
-     - tracker_hold (unit) measures the 64-cycle bound in the request
-       stage. The request stage's checker asserts it in every run.
+     - tracker_hold (unit): with lookups stopped, the requests behind a
+       backlog hold are taken 65 cycles apart, the 64 held cycles and the
+       deciding one. Passes in both simulators. The request stage's checker
+       asserts the bound (a_hold_bound) in every run, and it fails on a
+       copy of the RTL whose hold counter never expires. The 80-cycle
+       bound at the ports is left to a top-level test and was not run.
    * - AR-4
      - The specification contradicted itself. It accepted a new request
        only when no retried request of its class waited, and also gave

@@ -266,16 +266,27 @@ each.
        DAT out beats per cycle
      - In retry every request of the class costs a RETRY, a CRD_GRANT and
        a resend, so the slice's RSP out carries about five messages and its
-       REQ in four per line read and evicted, and the class leaves retry
-       only when its new requests leave a gap long enough for the retry
-       FIFO to drain. bw_slc_hit entered retry at its start, and on seeds 7
-       and 203 one slice stayed in it for the whole window (3.26 and 3.38
-       beats per cycle). Seeds 5 and 11 measured 2.79 and 2.76 and were not
-       traced. The request stage now holds new requests while 16
-       heads wait for their lookup, which keeps bw_slc_hit out of retry on
-       every seed run, but traffic that fills the tracker with memory reads
-       or snoops can still enter retry and stay there. Found by counting in
-       a copy of the testbench, and measured in bw_slc_hit only.
+       REQ in four per line read and evicted. The class left retry only
+       when its new requests left a gap long enough for the retry FIFO to
+       drain, and with 16 requesters keeping up to 64 reads outstanding it
+       never did. The request stage now holds a new request that finds its
+       class full, for up to 64 cycles, instead of retrying it, and a held
+       request shares the freed entries with the retry FIFO in turn
+       (Lisburn-HN Interface Specification, section 6.2). A class then
+       enters retry only when none of its entries has been free for 16
+       cycles, and a held request keeps every new request behind it from
+       being retried, so the FIFO empties. On the RTL of commit 41e1ac9
+       bw_slc_hit (16 reads outstanding, seed 203, ``make test
+       TESTS=bw_slc_hit``) measured 4.00 beats per cycle with no RETRY in
+       both simulators. A copy of the testbench whose bw_slc_hit
+       requesters keep 32 or 64 reads outstanding measured 3.41 and 2.88
+       beats per cycle in Verilator, with no RETRY and no CRD_GRANT in
+       either window. The shortfall at 64 is not retry (issue 22).
+       rand_tracker_full, whose memory answers after 120 to 200
+       cycles, retried 1,492 of its 4,386 requests, against 2,891 of 4,531
+       before the change, because its classes go more than 16 cycles
+       without a free entry. bw_mem_stream has not been run here. The item
+       stays open until the throughput tests pass at every depth.
    * - 12
      - Some design review cases are seen at the ports only in part, and
        c_clean_not_held needs a requester that breaks obligation 7
@@ -399,3 +410,36 @@ each.
        so the fault is in the model. It is not yet fixed.
        rand_io_mix_s1015 is a regular test, and rand_io_mix_s1009 stays
        ``known`` until the model takes the open I/O writes.
+   * - 20
+     - A slice that frees entries slowly can keep the ports' shared REQ
+       slots, and delay requests to the other slices
+     - A held request keeps the requests behind it in the fabric and in
+       their ports' REQ slots, which a port shares among the four slices. A
+       class that frees an entry at least every 16 cycles, but not much
+       more often, holds each new request for up to two such intervals, and
+       every port's four slots can then fill with requests to that slice.
+       Requests to the other slices wait for those slots to move on. Found
+       in the design review (finding AR-2) and not measured. A class that
+       frees entries more slowly than every 16 cycles retries its requests
+       at once. A REQ slot per slice at the port would remove the case.
+   * - 21
+     - A class deep in retry may not leave it while its requesters keep
+       every txn_id in use
+     - A new request is retried at once when the 256 line buckets show a
+       retried request of its class that may be for its line. With about
+       180 or more retried requests of a class waiting, more than half the
+       buckets are set, and the new requests retried for a bucket of
+       another line can refill the FIFO as fast as the grants drain it.
+       Entering that state needs a class with no entry free for 16 cycles
+       under load. Found by reasoning and not run.
+   * - 22
+     - With 64 reads outstanding per requester the random SLC-hit reads of
+       bw_slc_hit reach 2.88 DAT out beats per cycle against the
+       specification's 3.2
+     - Measured in a copy of the testbench whose bw_slc_hit requesters keep
+       64 reads outstanding over 72 lines each (seed 203, Verilator), on
+       the RTL of commit 41e1ac9. The window saw no RETRY and no CRD_GRANT.
+       The RTL before the hold (commit 141127c) measured 2.88 as well, and
+       a copy with the lookup-backlog hold removed measured 2.87, so the
+       limit is not admission. At 32 reads outstanding the same copy
+       measured 3.41. The cause has not been traced.
