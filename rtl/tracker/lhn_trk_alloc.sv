@@ -335,13 +335,16 @@ module lhn_trk_alloc
   // Hold of newcomers
   // ---------------------------------------------------------------------------
 
-  // An eviction may also wait for a general entry that no general retry takes
+  // The eviction class's pool takes in the general entries only while no
+  // general request waits for a grant or is held
   always_comb begin
     class_live[CLASS_GENERAL] = |(is_linked & GENERAL_POOL);
     class_live[CLASS_EVICT]    = (|(is_linked & EVICT_POOL)) ||
                                  (!retry_queued[CLASS_GENERAL] && (|(is_linked & GENERAL_POOL)));
     class_freed[CLASS_GENERAL] = |(is_free & GENERAL_POOL);
-    class_freed[CLASS_EVICT] = |(is_free & (EVICT_POOL | GENERAL_POOL));
+    class_freed[CLASS_EVICT]   = (|(is_free & EVICT_POOL)) ||
+                                 (!retry_queued[CLASS_GENERAL] && !hold_general &&
+                                  (|(is_free & GENERAL_POOL)));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
