@@ -443,3 +443,22 @@ each.
        a copy with the lookup-backlog hold removed measured 2.87, so the
        limit is not admission. At 32 reads outstanding the same copy
        measured 3.41. The cause has not been traced.
+   * - 23
+     - The cover points c_grant_evict and c_grant_both_classes_ready are no
+       longer reached by the tests that reached them, and
+       c_retry_evict, c_crd_grant_evict and c_grant_evict_general_entry
+       only by rst_mid_traffic
+     - A new eviction now waits in the request stage for an eviction
+       entry or a general entry instead of being retried, and eviction
+       entries free every few cycles, so the eviction class rarely enters
+       retry. On the RTL before the hold (commit 141127c), rand_slow_writes,
+       rand_tracker_full and dr2_fair_background reached every retry and
+       grant cover point of the eviction class. On the RTL of commit ef75726,
+       Verilator coverage runs of rand_tracker_full, dr2_fair_background,
+       rand_slow_writes, fair_one_line, fair_one_line_atomic, bw_slc_hit,
+       smoke_read, rst_mid_traffic and mem_reads_general_pool reached
+       c_retry_evict, c_crd_grant_evict and c_grant_evict_general_entry
+       twice each, in rst_mid_traffic, and never reached c_grant_evict or
+       c_grant_both_classes_ready. The whole suite has not been run for
+       coverage. A directed test that keeps the eviction pool full for 16
+       cycles while general requests are retried is needed.
