@@ -222,18 +222,7 @@ the following table, with the state of the RTL.
        ERROR.
      - sr4_mem_err_read (top level): passes in both simulators.
 
-=================
-Data array review
-=================
-
-The change that gives each bank of the SLC data array its own stage and read
-data registers, with the direct start of a read in an idle bank, was reviewed
-in the architecture before the RTL. The review worked a masked write behind a
-read of the same way, a victim read and the fill of the same way in one bank,
-one bank stalled while the others run, the write slot at the new stage, a
-reset in mid-read and a double-bit error on a read in the stages. Those cases
-were found sound. The faults it showed are given in the following table.
-
+==========
 .. list-table::
    :header-rows: 1
    :widths: 7 33 9 31 20
@@ -282,4 +271,109 @@ were found sound. The faults it showed are given in the following table.
      - minor
      - The text gives the stage register load at S+4 and the macro write at
        S+5.
+     - None needed
+
+Data array review
+=================
+
+The change that gives each bank of the SLC data array its own stage and read
+data registers, with the direct start of a read in an idle bank, was reviewed
+in the architecture before the RTL. The review worked a masked write behind a
+read of the same way, a victim read and the fill of the same way in one bank,
+one bank stalled while the others run, the write slot at the new stage, a
+reset in mid-read and a double-bit error on a read in the stages. Those cases
+were found sound. The faults it showed are given in the following table.
+=======
+================
+Admission review
+================
+
+The admission rule that holds a new request for a full class, rather than
+retrying it at once, was reviewed before its RTL by a reviewer who had not
+worked on the tracker. The reviewer worked cases through the specification
+and the architecture and reported each fault with a failing case. The
+findings, the fixes made before the RTL and the checks that cover them are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 31 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - AR-1
+     - A newcomer held for the lookup backlog claimed its class and stopped
+       the grants while entries were free. With the general FIFO holding
+       A, B and C, five general entries free and 16 heads waiting for
+       lookup, A lost every cycle of the backlog against a bound of three,
+       and a backlog lasting 64 cycles let the class grant about once per
+       65 cycles. A back-invalidation, a deferred resend or a maintenance
+       link taking the link CAM blocked the grant in the same way.
+     - major
+     - A newcomer claims its class only when it is held for lack of an
+       entry and the request stage owns the link CAM in that cycle, so a
+       claim never leaves a free entry unused. A newcomer held for the
+       backlog makes no claim, and at the bound it is accepted if it can
+       be.
+     - The request stage's checker asserts that a claim with a free entry
+       of its class takes it in that cycle (a_claim_taken), and the grant
+       checker bounds the grantable cycles held back at three between
+       grants and 3(k + 1) per retried request. Both held in every tracker
+       unit test, fair_one_line, fair_one_line_atomic,
+       dr2_fair_background, rand_tracker_full, bw_slc_hit, smoke_read,
+       rst_mid_traffic and mem_reads_general_pool, in both simulators. No
+       directed case sets 16 waiting heads with retried requests waiting
+       and entries free.
+   * - AR-2
+     - A slow slice took every port's shared REQ slots and throttled the
+       other three. With the general class freeing one entry every 30
+       cycles, every held newcomer was accepted within 60 cycles, so no
+       hold timed out. All four REQ slots of all 16 ports then held
+       requests to that slice, and a request to an idle slice waited for
+       about 16 of its admissions.
+     - major
+     - A newcomer is retried once no entry of its class's pool has been
+       free for 16 cycles, so a slice that frees entries more slowly than
+       that retries its newcomers at once, as before the hold. A slice that
+       frees an entry at least every 16 cycles can still fill the shared
+       slots. That remainder is listed in the known issues. A REQ slot per
+       slice at the port would remove it and is not made here.
+     - tracker_hold (unit): a newcomer for a full class with no entry free
+       for 16 cycles is retried without a hold, and one that arrives after
+       a free is held until the window closes. Passes in both simulators.
+       The remaining shared-slot case (Lisburn-HN Known Issues, issue 20)
+       has no test.
+   * - AR-3
+     - The port-level bound of 80 cycles for the RETRY of a held request
+       did not hold with only the requester's own RSP out ready. A RETRY
+       shares the slice's RSP out queue with responses to every port, so
+       another port holding ready low with responses of that slice queued
+       delayed it without bound. The same block stopped CRD_GRANT.
+     - major
+     - The specification gives the 80-cycle bound with RSP out ready at
+       every port, and says that a RETRY leaves through the slice's RSP
+       out queue like any response. The hold itself still ends after 64
+       cycles in the request stage.
+     - tracker_hold (unit): with lookups stopped, the requests behind a
+       backlog hold are taken 65 cycles apart, the 64 held cycles and the
+       deciding one. Passes in both simulators. The request stage's checker
+       asserts the bound (a_hold_bound) in every run, and it fails on a
+       copy of the RTL whose hold counter never expires. The 80-cycle
+       bound at the ports is left to a top-level test and was not run.
+   * - AR-4
+     - The specification contradicted itself. It accepted a new request
+       only when no retried request of its class waited, and also gave
+       freed entries in turn to a held request. It rested condition 2 on a
+       line hash that it did not define, cleared the stall flag on a
+       different event from the architecture, and described the eviction
+       class's pool in two ways.
+     - minor
+     - The specification defines each class's pool once, accepts a held
+       request in its turn, and states that a request for another line may
+       also be retried for a hash match, either outcome being correct. The
+       stall flag is replaced by the 16-cycle idle condition, stated the
+       same way in both documents.
      - None needed
