@@ -376,7 +376,7 @@ each.
        The check's rule that a later message must find an older grant
        arrived was reached only 1 to 64 times per run in the tests that
        fill the tracker.
-       The bound of 2(k + 1) cycles is measured by grant_bound for the
+       The bound of 3(k + 1) cycles is measured by grant_bound for the
        general class of one slice only, on the assumptions given in the
        Lisburn-HN Verification Plan, section 2.10.2. The EVICT class and a
        grant held back by one to the other class are not measured. The

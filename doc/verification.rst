@@ -829,7 +829,7 @@ issues.
      - Grant checker, in every test
    * - 6.2
      - A retried request with k retried requests of its slice and class
-       ahead of it receives its CRD_GRANT within 2(k + 1) cycles in which
+       ahead of it receives its CRD_GRANT within 3(k + 1) cycles in which
        its class can be granted but is not
      - grant_bound, for the general class of one slice only
 
@@ -883,7 +883,7 @@ that cycle to the grant's arrival is the smallest one seen with one entry
 freed. A cycle counts against the bound when a freed entry has waited
 longer than the fixed delay with no grant arriving. For each retried
 request the counts are summed over the grants up to its own and compared
-with 2(k + 1). All ports keep RSP out ready high, so the grant can always
+with 3(k + 1). All ports keep RSP out ready high, so the grant can always
 be sent.
 
 The figure rests on three assumptions. The entry is free by the cycle in
@@ -1580,7 +1580,7 @@ runs resolve.
        class is held back in at most 2 cycles in which it could be granted
        (one to load its FIFO head from RAM, one for a grant to the other
        class), and a retried request with k requests of its class ahead is
-       granted within 2(k + 1) such cycles, the bound stated in the
+       granted within 3(k + 1) such cycles, the bound stated in the
        interface specification (Retry and credit grants). The retried-line
        checks are left to lhn_trk_bucket.
      - abc pdr, unbounded

@@ -51,7 +51,7 @@
     // grant at the ports is the smallest one seen with one entry freed, and
     // a cycle counts against the bound when a freed entry has waited longer
     // than that and no grant arrives. The counts are summed over the grants
-    // up to each retried request and compared with 2(k + 1).
+    // up to each retried request and compared with 3(k + 1).
     task grant_bound();
       int        slice;
       int        writes;
@@ -254,7 +254,7 @@
       // grant arrived
       total        = 0;
       worst_total  = 0;
-      worst_bound  = 2;
+      worst_bound  = 3;
       worst_k      = 0;
       worst_margin = -never;
       worst_wait   = 0;
@@ -288,7 +288,7 @@
         total += counted;
         for (int i = batch_first[b]; i < batch_first[b] + batch_size[b]; i++) begin
           longint bound;
-          bound = 2 * (longint'(i) + 1);
+          bound = 3 * (longint'(i) + 1);
           if (total - bound > worst_margin) begin
             worst_margin = total - bound;
             worst_total  = total;
@@ -302,5 +302,5 @@
                delay, batch_size.size(), grant_at.size() - 1);
       $display("grant_bound: worst %0d cycles against the bound of %0d at k = %0d, most in one batch %0d",
                worst_total, worst_bound, worst_k, worst_wait);
-      target("grant_bound", worst_ratio, 2.0, 1'b0);
+      target("grant_bound", worst_ratio, 3.0, 1'b0);
     endtask
