@@ -17,7 +17,9 @@ Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators on the RTL as
 shipped, except rand_io_mix_s1009, which fails in Verilator on a fault of
-the reference model and is marked ``known`` (issue 19). The swept seeds that
+the reference model and is marked ``known`` (issue 19), and
+bw_slc_hit_d64 and bw_mem_stream, which miss their targets under load and
+are marked ``known`` (issue 20). The swept seeds that
 failed before (rand_io_mix_s1001, rand_reset_s1001, rand_maint_s12 and
 rand_io_mix_s1015) failed on faults of the reference model, which are fixed
 (issues 15 and 19). The read data that rand_io_mix_s1001 once returned in the
@@ -399,3 +401,21 @@ each.
        so the fault is in the model. It is not yet fixed.
        rand_io_mix_s1015 is a regular test, and rand_io_mix_s1009 stays
        ``known`` until the model takes the open I/O writes.
+   * - 20
+     - bw_slc_hit misses its target at 64 requests outstanding per
+       requester, and a slice keeps far fewer than 36 memory reads in
+       flight when requesters stream SLC misses
+     - On the RTL of commit 141127c, on seeds 1 to 5 and the listed seeds,
+       bw_slc_hit_d64 measured 2.85 to 2.88 DAT out beats per cycle against
+       3.2, with no RETRY sent, each slice taking 0.71 to 0.72 REQ messages
+       per cycle. bw_slc_hit_d32 passed at 3.34 to 3.47. The cause of the
+       loss without retry is not traced. Section 14 of the interface
+       specification has each requester keep as many requests outstanding
+       as its credits and txn_ids allow, which is the depth of
+       bw_slc_hit_d64, so the target as specified is missed. bw_mem_stream kept 14.1 to 16.1
+       memory reads in flight per slice against 36, at 1.55 to 1.68 beats
+       per cycle in all. Two or three slices of every run stayed in retry
+       for the whole window, sending a RETRY and a CRD_GRANT for nearly
+       every request (item 11), and the others were starved of requests by
+       the requesters' reads held in retry. Lisburn-HN Verification Plan,
+       throughput under load, gives the figures.

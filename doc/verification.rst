@@ -1016,14 +1016,18 @@ The targets are the specification's and are measured by the tests given in
 the following table. The method of each is in the interface specification,
 section 14.
 
-=============  ===========================================  ==============  =======
-Test           Target                                       Make target     Status
-=============  ===========================================  ==============  =======
-lat_slc_hit    SLC-hit read, at most 18 cycles              ``make test``   passes
-lat_forward    Forward, at most 8 cycles port to port       ``make test``   passes
-bw_slc_hit     At least 3.2 DAT out beats per cycle         ``make test``   passes
-fair_one_line  First-arrival order, one retry at most       ``make test``   passes
-=============  ===========================================  ==============  =======
+==============  ===========================================  ==============  =======
+Test            Target                                       Make target     Status
+==============  ===========================================  ==============  =======
+lat_slc_hit     SLC-hit read, at most 18 cycles              ``make test``   passes
+lat_forward     Forward, at most 8 cycles port to port       ``make test``   passes
+bw_slc_hit      At least 3.2 DAT out beats per cycle         ``make test``   passes
+bw_slc_hit_d32  The same, 32 requests outstanding            ``make test``   passes
+bw_slc_hit_d64  The same, 64 requests outstanding            ``make test``   known
+bw_mem_stream   36 memory reads in flight per slice          ``make test``   known
+hold_bound      RETRY within 80 cycles of acceptance         ``make test``   passes
+fair_one_line   First-arrival order, one retry at most       ``make test``   passes
+==============  ===========================================  ==============  =======
 
 Seed runs of the targets
 ------------------------
@@ -1146,6 +1150,91 @@ lat_forward  1 to 19, 202 and 203       Port to port beyond owner  8 cycles
 lat_forward  1 to 19, 202 and 203       Whole read less the owner  24 cycles
 bw_slc_hit   1 to 19 and 203            DAT out beats per cycle    4.00 (min)
 ===========  =========================  =========================  ============
+
+
+Throughput under load
+---------------------
+
+The tests of the following table load the home beyond the single figure of
+bw_slc_hit. Each prints, per slice, the DAT out beats per cycle (counted by
+the slice in the beat's htid), the REQ messages taken per cycle, and the
+RETRY and CRD_GRANT messages sent on RSP out of the requester ports by the
+slice and class that they name, within its window and over the whole run.
+The depth of the bw_slc_hit runs is set by ``+depth=``, 16 by default.
+
+==============  ===========================================  ======================================  ================
+Test            Load                                         Figure                                  Limit
+==============  ===========================================  ======================================  ================
+bw_slc_hit      As in section 14 of the interface            DAT out beats per cycle, all ports      At least 3.2
+                specification, but 16 requests outstanding
+                per requester
+bw_slc_hit_d32  The same, 32 outstanding                     DAT out beats per cycle, all ports      At least 3.2
+bw_slc_hit_d64  The same, 64 outstanding (every txn_id, as   DAT out beats per cycle, all ports      At least 3.2
+                section 14 has it)
+bw_mem_stream   Reads of lines no cache holds, 16            Memory reads in flight at each slice's  At least 36
+                outstanding per requester, each line           memory master, mean over the window     per slice
+                evicted with EVICT once read
+hold_bound      One read at a time into each slice until     Cycles from acceptance at the port to   At most 80
+                its GENERAL class is full                    the RETRY of the first read not taken
+==============  ===========================================  ======================================  ================
+
+The throughput target does not depend on the number of requests that a
+requester keeps outstanding, so the three bw_slc_hit runs share its limit.
+Each requester of a bw_slc_hit run owns half as many lines again as its
+depth. In bw_mem_stream each requester reads its own run of consecutive
+lines, which the slice hash spreads over the four slices, and the memory
+answers every read 72 cycles (150 ns at 480 MHz) after its AR with every
+ready high. A read is in flight from the cycle after its AR is accepted to
+the cycle in which its last R beat is accepted. Steady state is the window
+of 4,000 cycles that begins 2,000 cycles after the first request, and the
+limit is the 36 lines in flight that the 64 tracker entries of a slice must
+cover to hide a 150 ns memory round trip (Lisburn-HN requirements).
+
+hold_bound fills each slice with reads that the memory answers 4,000 cycles
+after their AR, issuing the next read of a slice only once the slice has
+taken the AR of the one before, so that no other request to the slice is
+ahead of it. The first read that the slice does not take is held and
+retried. With RSP out ready at every port, its RETRY must be valid no later
+than 80 cycles after its port accepted it (interface specification, section
+6.2). That bound is given for a hold of the full 64 cycles, and the test
+holds a shorter hold to it too. The EVICT class and the hold while 16
+transactions wait for their first lookup are not tried.
+
+Results under load
+------------------
+
+The runs on the RTL of commit 141127c are given in the following table.
+Each test ran on its listed seed with ``make test`` in both simulators, and
+on seeds 1 to 5 in Verilator with the runner of ``make test``
+(``dv/run_tests.sh``) given a list of those seeds. The two simulators gave
+the same figures on the listed seeds. The figures of bw_mem_stream are the
+24 slice means of its six runs.
+
+==============  ========  =========================  =====  ======  =====  ========
+Test            Seeds     Figure                     Least  Median  Most   Verdict
+==============  ========  =========================  =====  ======  =====  ========
+bw_slc_hit      203, 1-5  DAT out beats per cycle    4.00   4.00    4.00   passes
+bw_slc_hit_d32  216, 1-5  DAT out beats per cycle    3.34   3.42    3.47   passes
+bw_slc_hit_d64  217, 1-5  DAT out beats per cycle    2.85   2.86    2.88   fails
+bw_mem_stream   218, 1-5  Memory reads in flight     14.1   14.5    16.1   fails
+bw_mem_stream   218, 1-5  DAT out beats per cycle    1.55   1.58    1.68   --
+hold_bound      219, 1-5  Cycles to the RETRY        10     10      10     passes
+==============  ========  =========================  =====  ======  =====  ========
+
+No bw_slc_hit run sent a RETRY or a CRD_GRANT at any depth. The deeper runs
+lose throughput evenly over the slices (0.80 to 0.88 beats per cycle per
+slice at depth 32, 0.71 to 0.72 at depth 64), and each slice takes as many
+REQ messages per cycle as it sends beats, against 1.00 of each at depth 16.
+In bw_mem_stream two or three slices of every run were in retry for the
+whole window, each sending 760 to 830 GENERAL and 790 to 885 EVICT RETRY
+messages and 760 to 850 GENERAL and 520 to 700 EVICT CRD_GRANT messages in
+its 4,000 cycles, so that it took 0.74 to 0.77 REQ messages per cycle for
+0.39 to 0.43 beats. The other slices sent none, yet kept only 14.1 to 15.0
+reads in flight, because the requesters' 16 reads were mostly waiting on the
+slices in retry. Over the whole run the six runs sent 5,288 to 7,163 RETRY
+and 4,404 to 6,383 CRD_GRANT messages. hold_bound found 50 GENERAL entries
+in every slice, and the 51st read was retried 10 cycles after acceptance
+with no hold, which is within the bound.
 
 ============
 Cover points

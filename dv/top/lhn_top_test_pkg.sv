@@ -308,6 +308,21 @@ package lhn_top_test_pkg;
           cfg.max_outstanding = 64;
           cfg.final_readback  = 1'b0;
         end
+        "bw_mem_stream": begin
+          cfg.cache_lines      = 64;
+          cfg.max_outstanding  = 64;
+          cfg.mem_read_lat_min = 72;
+          cfg.mem_read_lat_max = 72;
+          cfg.mem_ready_pct    = 100;
+          cfg.final_readback   = 1'b0;
+        end
+        "hold_bound": begin
+          cfg.cache_lines      = 64;
+          cfg.max_outstanding  = 64;
+          cfg.mem_read_lat_min = 4000;
+          cfg.mem_read_lat_max = 4000;
+          cfg.final_readback   = 1'b0;
+        end
         "fair_one_line", "fair_one_line_atomic": begin
           cfg.snp_delay_max   = 0;
           cfg.cache_lines     = 4;
@@ -439,6 +454,8 @@ package lhn_top_test_pkg;
         "lat_slc_hit":            lat_slc_hit();
         "lat_forward":            lat_forward();
         "bw_slc_hit":             bw_slc_hit();
+        "bw_mem_stream":          bw_mem_stream();
+        "hold_bound":             hold_bound();
         "fair_one_line":          fair(1'b0, 1'b0);
         "fair_one_line_atomic":   fair(1'b1, 1'b0);
         "err_mem_read_beat0_atomic":  err_mem_read_atomic(2'b01);
@@ -3522,48 +3539,6 @@ package lhn_top_test_pkg;
       $display("lat_forward: worst read %0d cycles including the owner's response time", worst_total);
     endtask
 
-    // Every requester reads lines of its own held by the SLC, evicting each
-    // after its data, with DAT out ready 90% of cycles
-    task bw_slc_hit();
-      lhn_laddr_t own[NUM_REQ_PORTS][$];
-      longint     start_beats;
-      longint     window;
-      int         lines_per_port;
-      lines_per_port = 24;
-      foreach (own[p]) begin
-        for (int i = 0; i < lines_per_port; i++) begin
-          own[p].push_back(lhn_make_line((p + i) % NUM_SLICES, 14'(p * 64 + i), 28'h0700 + 28'(i)));
-        end
-      end
-
-      // Fill the SLC clean, every port in parallel
-      for (int i = 0; i < lines_per_port; i++) begin
-        lhn_rn_op ops[$];
-        foreach (own[p]) ops.push_back(env.rn[p].issue(OP_RD_SHARED, own[p][i]));
-        foreach (ops[k]) env.wait_op(ops[k]);
-        ops.delete();
-        foreach (own[p]) ops.push_back(env.rn[p].issue(OP_WB_CLEAN, own[p][i]));
-        foreach (ops[k]) env.wait_op(ops[k]);
-      end
-      env.quiesce();
-
-      window = 4000;
-      for (longint cycle = 0; cycle < 1000 + window; cycle++) begin
-        if (cycle == 1000) start_beats = env.mon.dato_total;
-        foreach (own[p]) begin
-          for (int i = 0; i < own[p].size(); i++) begin
-            lhn_laddr_t line;
-            line = own[p][i];
-            if (env.rn[p].by_line.exists(line)) continue;
-            if (env.rn[p].state_of(line) != CS_I) void'(env.rn[p].issue(OP_EVICT, line));
-            else if (env.rn[p].outstanding() < 16) void'(env.rn[p].issue(OP_RD_SHARED, line));
-          end
-        end
-        env.wait_cycles(1);
-      end
-      target("bw_slc_hit", real'(env.mon.dato_total - start_beats) / real'(window), 3.2, 1'b1);
-    endtask
-
     // Sixteen RD_UNIQUE (or ATOMIC) to one line, port p arriving at t0 + p
     task fair(bit atomic, bit background);
       lhn_laddr_t line;
@@ -3757,6 +3732,7 @@ package lhn_top_test_pkg;
     `include "lhn_top_tests_ras.svh"
     `include "lhn_top_tests_regs.svh"
     `include "lhn_top_tests_ports.svh"
+    `include "lhn_top_tests_bw.svh"
 
   endclass
 
