@@ -262,31 +262,71 @@ only when it writes the word whole.
 Retry and credit grants
 -----------------------
 
-Retry is per class (general and eviction). A request without the resend
-flag is accepted only if its class has a free entry, no retried request of
-the class is waiting in the retry FIFO, and no granted reservation of the
-class that is still unfilled can be for its line. Otherwise it gets RETRY,
-and the slice appends the port number to the class's retry FIFO. The lines
-of retried requests are counted in 256 hash buckets from the retry until the
-resend is linked, and a full bucket stays set until no retried request is
-left. A request of another line therefore passes unfilled reservations, and
-the class leaves retry once its FIFO has drained. A freed entry is reserved
-for the head of the matching FIFO and granted with CRD_GRANT. A freed general entry
-goes to the eviction FIFO when the general FIFO is empty. A resend is always
-accepted into its reserved entry and is linked in grant order. A resend
-that arrives early waits unlinked until every older reservation of its class
-has been filled, which obligation 6 bounds. Chain order is therefore
-first-arrival order and no request is retried twice. Each FIFO holds 17 x
-64 port numbers, the most that can be outstanding, in RAM.
+Admission is decided per class (general and eviction) in the request stage,
+which holds one request at a time. The general class uses the general pool.
+The eviction class uses the eviction pool, and the general pool while the
+general FIFO is empty and no general newcomer is held. A request without
+the resend flag (a newcomer) is accepted when its class has a free entry
+that no grant takes in the same cycle, the class's retry FIFO is empty or
+the newcomer holds the class's claim (below), and no retried request of the
+class that is not yet linked can be for its line. The lines of retried
+requests are counted in 256 hash buckets from the retry until the resend is
+linked, and a full bucket stays set until no retried request is left. A
+resend is always accepted into its reserved entry and is linked in grant
+order. A resend that arrives early waits parked until every older
+reservation of its class has been filled, which obligation 6 bounds.
 
-A request without the resend flag is held in the request stage, neither
-accepted nor retried, while 16 or more chain heads wait for their lookup. The
-pipeline takes one pass per cycle, so such a request would not be looked up
-sooner, and an entry taken early only brings its class closer to retry. A
-class in retry costs a RETRY, a CRD_GRANT and a resend per request, and it
-stays in retry for as long as newcomers arrive before its FIFO drains. The
-held request keeps its port's request slot, and the heads drain without any
-new request, so the hold always ends.
+A newcomer that cannot be accepted is held in the request stage, neither
+accepted nor retried, and a hold counter counts its cycles there. It is
+retried in the first cycle in which one of the following holds:
+
+* the hold counter has reached 64;
+* the line buckets show a retried request of the class, not yet linked,
+  that can be for its line;
+* no entry of the class's pool is linked, so only a resend could free one;
+* no entry of the class's pool has been free for 16 cycles.
+
+A counter per class counts the cycles since an entry of the class's pool
+was last free, and saturates at 16. The last condition lets a slice whose
+entries free slowly retry its newcomers as it did before the hold, so that
+its requests do not sit in the ports' shared REQ slots. A loaded slice
+frees an entry every few cycles and holds its newcomers instead. The hold
+counter and the idle counters are reset with the rest of the control state,
+and a request in the request stage at reset is lost with every other
+request in the slice.
+
+The retry FIFO and a held newcomer share the freed entries of a class in
+turn. A turn flag per class is set by each grant of the class and cleared
+when a newcomer of the class is accepted. A newcomer that has been held for
+at least one cycle claims its class when the class's turn flag is set, it
+is not held for the lookup backlog, and no back-invalidation, deferred
+resend or maintenance entry takes the link CAM in that cycle. The grant
+stage does not grant a claimed class, so a free entry of the class goes to
+the newcomer in that cycle, and a claim never leaves an entry unused. A
+held general newcomer also keeps free general entries from the eviction
+FIFO. Resends are never held, but they queue behind a held newcomer in the
+fabric. The third condition above ends a hold that only a queued resend
+could end.
+
+A class therefore enters retry when no entry of its pool frees for 16
+cycles, when a newcomer's line can have a retried request waiting, or when
+every entry of the class waits for a resend. A held newcomer keeps every
+newcomer behind it from being retried, so the FIFO of a class in retry is
+granted at least every second free and empties, and the class leaves retry.
+Each FIFO holds 17 x 64 port numbers, the most that can be outstanding, in
+RAM.
+
+A freed entry is reserved for the head of the matching FIFO and granted with
+CRD_GRANT. A freed general entry goes to the eviction FIFO when the general
+FIFO is empty and no general newcomer is held. Chain order is first-arrival
+order for each line and no request is retried twice.
+
+A newcomer is also held while 16 or more chain heads wait for their lookup,
+within the same 64 cycles. The pipeline takes one pass per cycle, so such a
+request would not be looked up sooner, and an entry taken early only brings
+its class closer to retry. A newcomer held for the backlog makes no claim.
+When its hold reaches the bound it is accepted if it can be, and otherwise
+retried.
 
 Slice pipeline
 --------------
@@ -653,6 +693,19 @@ one-beat-per-cycle data path. The DAT out fabric alone carries 0.997 beats
 per slice per cycle to random ports whose requesters hold ready high 90% of
 cycles (``make test TESTS=fabric_dato_throughput``), and the port egress
 buffers absorb the cycles with ready low.
+
+At that rate a loaded slice frees 0.4 entries per cycle, about one entry
+every 2.5 cycles, so a newcomer held for a full class waits a few cycles and
+the 64-cycle hold bound is reached only when the slice stops freeing
+entries. A memory read keeps its entry for its 72-cycle memory latency and
+about 25 cycles of lookup, data and acknowledgment. Keeping 36 memory reads
+in flight over that latency is 0.5 reads per cycle, which holds about 49 of
+the 50 general entries, so an entry left reserved for a resend costs
+memory reads directly. In retry a
+request costs a RETRY, a CRD_GRANT and a resend. With the slice's RSP out
+at one message per cycle, a read and its eviction then take five RSP out
+messages and the slice falls to about 0.4 DAT out beats per cycle, which
+is why admission holds a newcomer rather than retrying it.
 
 Storage per slice is given in the following table, from the sizes of the
 package. Mbit and Kbit are 10^6 and 10^3 bits.
