@@ -289,6 +289,9 @@ given in the following table.
        cycles in the request stage.
      - tracker_hold (unit) measures the 64-cycle bound in the request
        stage. The request stage's checker asserts it in every run.
+       hold_bound (top level) checks at the ports, with RSP out ready at
+       every port, that the RETRY of a read finding its class full comes
+       within 80 cycles of acceptance. Its holds end before 64 cycles.
    * - AR-4
      - The specification contradicted itself. It accepted a new request
        only when no retried request of its class waited, and also gave

@@ -277,7 +277,12 @@ each.
        heads wait for their lookup, which keeps bw_slc_hit out of retry on
        every seed run, but traffic that fills the tracker with memory reads
        or snoops can still enter retry and stay there. Found by counting in
-       a copy of the testbench, and measured in bw_slc_hit only.
+       a copy of the testbench, and measured in bw_slc_hit only. On the
+       RTL of commit 141127c bw_mem_stream, which fills the tracker with
+       memory reads, kept two or three slices in retry for its whole
+       window (item 20). On the RTL of commit e1ec8a5, which holds a new
+       request for a full class instead of retrying it, it sent RETRY only
+       in its first cycles.
    * - 12
      - Some design review cases are seen at the ports only in part, and
        c_clean_not_held needs a requester that breaks obligation 7
@@ -417,5 +422,11 @@ each.
        per cycle in all. Two or three slices of every run stayed in retry
        for the whole window, sending a RETRY and a CRD_GRANT for nearly
        every request (item 11), and the others were starved of requests by
-       the requesters' reads held in retry. Lisburn-HN Verification Plan,
-       throughput under load, gives the figures.
+       the requesters' reads held in retry. On the RTL of commit e1ec8a5,
+       which holds a new request for a full class, bw_slc_hit_d64 measured
+       the same figures, and bw_mem_stream left retry in its first cycles
+       and kept 24.6 to 24.8 reads in flight per slice at 2.67 beats per
+       cycle in all, with every slice taking 0.67 REQ messages per cycle.
+       That shortfall does not depend on the requesters' depth and is not
+       traced. Lisburn-HN Verification Plan, throughput under load, gives
+       the figures.

@@ -1236,6 +1236,35 @@ and 4,404 to 6,383 CRD_GRANT messages. hold_bound found 50 GENERAL entries
 in every slice, and the 51st read was retried 10 cycles after acceptance
 with no hold, which is within the bound.
 
+The same tests, with fair_one_line and fair_one_line_atomic, were run in
+the same way on the RTL of commit e1ec8a5, which holds a new request for a
+full class in the request stage (interface specification, section 6.2).
+The figures are given in the following table, and the two simulators again
+agreed on the listed seeds.
+
+==============  ========  =========================  =====  ======  =====  ========
+Test            Seeds     Figure                     Least  Median  Most   Verdict
+==============  ========  =========================  =====  ======  =====  ========
+bw_slc_hit      203, 1-5  DAT out beats per cycle    4.00   4.00    4.00   passes
+bw_slc_hit_d32  216, 1-5  DAT out beats per cycle    3.34   3.42    3.47   passes
+bw_slc_hit_d64  217, 1-5  DAT out beats per cycle    2.85   2.86    2.88   fails
+bw_mem_stream   218, 1-5  Memory reads in flight     24.6   24.7    24.8   fails
+bw_mem_stream   218, 1-5  DAT out beats per cycle    2.67   2.67    2.67   --
+hold_bound      219, 1-5  Cycles to the RETRY        12     12      12     passes
+==============  ========  =========================  =====  ======  =====  ========
+
+fair_one_line and fair_one_line_atomic passed on seeds 204, 205 and 1 to 5,
+with the sixteen requests completed in first-arrival order and none
+retried. The bw_slc_hit runs gave the figures of the earlier RTL at every
+depth, again with no RETRY. No slice of bw_mem_stream was in retry in the
+window. Each run sent 115 to 124 RETRY and as many CRD_GRANT messages, all
+in the first cycles of its traffic, and every slice then took 0.67 REQ
+messages and sent 0.67 beats per cycle. With 32 and 64 reads outstanding
+per requester (``+depth=``, second simulator, seed 218 only) the slices
+kept 24.8 to 24.9 and 26.5 to 26.7 reads in flight, so the shortfall is in
+the home, not in the requesters. hold_bound's reads were retried 12 cycles
+after acceptance.
+
 ============
 Cover points
 ============
