@@ -1239,8 +1239,9 @@ with no hold, which is within the bound.
 The same tests, with fair_one_line and fair_one_line_atomic, were run in
 the same way on the RTL of commit e1ec8a5, which holds a new request for a
 full class in the request stage (interface specification, section 6.2).
-The figures are given in the following table, and the two simulators again
-agreed on the listed seeds.
+The figures are given in the following table. On this RTL seeds 1 to 5 were
+also run in the second simulator, and the two simulators gave the same
+figures on every seed run in both.
 
 ==============  ========  =========================  =====  ======  =====  ========
 Test            Seeds     Figure                     Least  Median  Most   Verdict
