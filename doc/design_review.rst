@@ -361,8 +361,10 @@ given in the following table.
        backlog hold are taken 65 cycles apart, the 64 held cycles and the
        deciding one. Passes in both simulators. The request stage's checker
        asserts the bound (a_hold_bound) in every run, and it fails on a
-       copy of the RTL whose hold counter never expires. The 80-cycle
-       bound at the ports is left to a top-level test and was not run.
+       copy of the RTL whose hold counter never expires. hold_bound (top
+       level) checks at the ports, with RSP out ready at every port, that
+       the RETRY of a read finding its class full comes within 80 cycles of
+       acceptance. Its holds end before 64 cycles.
    * - AR-4
      - The specification contradicted itself. It accepted a new request
        only when no retried request of its class waited, and also gave

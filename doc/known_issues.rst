@@ -16,7 +16,8 @@ Present state
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators on the RTL as
-shipped. The swept seeds that failed before (rand_io_mix_s1001,
+shipped, except bw_slc_hit_d64 and bw_mem_stream, which miss their targets
+under load and are marked ``known`` (issue 24). The swept seeds that failed before (rand_io_mix_s1001,
 rand_reset_s1001, rand_maint_s12, rand_io_mix_s1009 and rand_io_mix_s1015)
 failed on faults of the reference model, which are fixed (issue 15 and
 Lisburn-HN Verification Plan, seed sweep). The read data that
@@ -277,8 +278,11 @@ each.
        rand_tracker_full, whose memory answers after 120 to 200
        cycles, retried 1,492 of its 4,386 requests, against 2,891 of 4,531
        before the change, because its classes go more than 16 cycles
-       without a free entry. bw_mem_stream has not been run here. The item
-       stays open until the throughput tests pass at every depth.
+       without a free entry. On the RTL of commit 141127c bw_mem_stream,
+       which fills the tracker with memory reads, kept two or three slices
+       in retry for its whole window (item 24). On the RTL of commit
+       e1ec8a5 it sent RETRY only in its first cycles. The item stays open
+       until the throughput tests pass at every depth.
    * - 12
      - Some design review cases are seen at the ports only in part, and
        c_clean_not_held needs a requester that breaks obligation 7
@@ -455,3 +459,27 @@ each.
        c_grant_both_classes_ready. The whole suite has not been run for
        coverage. A directed test that keeps the eviction pool full for 16
        cycles while general requests are retried is needed.
+   * - 24
+     - bw_slc_hit misses its target at 64 requests outstanding per
+       requester, and a slice keeps far fewer than 36 memory reads in
+       flight when requesters stream SLC misses
+     - On the RTL of commit 141127c, on seeds 1 to 5 and the listed seeds,
+       bw_slc_hit_d64 measured 2.85 to 2.88 DAT out beats per cycle against
+       3.2, with no RETRY sent, each slice taking 0.71 to 0.72 REQ messages
+       per cycle. bw_slc_hit_d32 passed at 3.34 to 3.47. The cause of the
+       loss without retry is not traced. Section 14 of the interface
+       specification has each requester keep as many requests outstanding
+       as its credits and txn_ids allow, which is the depth of
+       bw_slc_hit_d64, so the target as specified is missed. bw_mem_stream kept 14.1 to 16.1
+       memory reads in flight per slice against 36, at 1.55 to 1.68 beats
+       per cycle in all. Two or three slices of every run stayed in retry
+       for the whole window, sending a RETRY and a CRD_GRANT for nearly
+       every request (item 11), and the others were starved of requests by
+       the requesters' reads held in retry. On the RTL of commit e1ec8a5,
+       which holds a new request for a full class, bw_slc_hit_d64 measured
+       the same figures, and bw_mem_stream left retry in its first cycles
+       and kept 24.6 to 24.8 reads in flight per slice at 2.67 beats per
+       cycle in all, with every slice taking 0.67 REQ messages per cycle.
+       That shortfall does not depend on the requesters' depth and is not
+       traced. Lisburn-HN Verification Plan, throughput under load, gives
+       the figures.
