@@ -1696,9 +1696,10 @@ runs resolve.
        in first-retry order. The reserved entry is free and of the class's
        pool, and a general entry goes to an eviction only while no general
        request waits. Reservations reach the link head in grant order. A
-       class is held back in at most 2 cycles in which it could be granted
+       class is held back in at most 3 cycles in which it could be granted
        (one to load its FIFO head from RAM, one for a grant to the other
-       class), and a retried request with k requests of its class ahead is
+       class, one for an entry taken by a held request in its turn), and a
+       retried request with k requests of its class ahead is
        granted within 3(k + 1) such cycles, the bound stated in the
        interface specification (Retry and credit grants). The retried-line
        checks are left to lhn_trk_bucket.
