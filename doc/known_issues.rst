@@ -282,7 +282,9 @@ each.
        memory reads, kept two or three slices in retry for its whole
        window (item 20). On the RTL of commit e1ec8a5, which holds a new
        request for a full class instead of retrying it, it sent RETRY only
-       in its first cycles.
+       in its first cycles. The losses of bw_slc_hit_d64 and bw_mem_stream
+       on that RTL come from the pipeline's pass rate and not from retry
+       (item 20).
    * - 12
      - Some design review cases are seen at the ports only in part, and
        c_clean_not_held needs a requester that breaks obligation 7
@@ -409,24 +411,39 @@ each.
    * - 20
      - bw_slc_hit misses its target at 64 requests outstanding per
        requester, and a slice keeps far fewer than 36 memory reads in
-       flight when requesters stream SLC misses
+       flight when requesters stream SLC misses. Neither is fixed.
      - On the RTL of commit 141127c, on seeds 1 to 5 and the listed seeds,
        bw_slc_hit_d64 measured 2.85 to 2.88 DAT out beats per cycle against
        3.2, with no RETRY sent, each slice taking 0.71 to 0.72 REQ messages
-       per cycle. bw_slc_hit_d32 passed at 3.34 to 3.47. The cause of the
-       loss without retry is not traced. Section 14 of the interface
-       specification has each requester keep as many requests outstanding
-       as its credits and txn_ids allow, which is the depth of
-       bw_slc_hit_d64, so the target as specified is missed. bw_mem_stream kept 14.1 to 16.1
-       memory reads in flight per slice against 36, at 1.55 to 1.68 beats
-       per cycle in all. Two or three slices of every run stayed in retry
-       for the whole window, sending a RETRY and a CRD_GRANT for nearly
-       every request (item 11), and the others were starved of requests by
-       the requesters' reads held in retry. On the RTL of commit e1ec8a5,
-       which holds a new request for a full class, bw_slc_hit_d64 measured
-       the same figures, and bw_mem_stream left retry in its first cycles
-       and kept 24.6 to 24.8 reads in flight per slice at 2.67 beats per
-       cycle in all, with every slice taking 0.67 REQ messages per cycle.
-       That shortfall does not depend on the requesters' depth and is not
-       traced. Lisburn-HN Verification Plan, throughput under load, gives
-       the figures.
+       per cycle. bw_slc_hit_d32 passed at 3.34 to 3.47. Section 14 of the
+       interface specification has each requester keep as many requests
+       outstanding as its credits and txn_ids allow, which is the depth of
+       bw_slc_hit_d64, so the target as specified is missed. On that RTL
+       bw_mem_stream kept 14.1 to 16.1 memory reads in flight per slice,
+       with two or three slices in retry for the whole window (item 11). On
+       the RTL of commit e1ec8a5, which holds a new request for a full
+       class, bw_slc_hit_d64 measured the same figures, and bw_mem_stream
+       left retry in its first cycles and kept 24.6 to 24.8 reads in flight
+       per slice at 2.67 beats per cycle in all. Both losses were traced on
+       that RTL by counting in a copy of the testbench (Lisburn-HN
+       Verification Plan, results under load). In both tests the slice
+       pipeline issues a pass in every cycle, and the request stage holds
+       new requests for the lookup backlog in the other cycles, so the one
+       pass per cycle is the resource that saturates. In bw_slc_hit_d64
+       0.28 passes per cycle are SLC-hit reads replayed for data array
+       space. The data array advertises space only while every one of its
+       four banks holds at most two queued lines, and one bank or another
+       was over that limit in 29% of cycles (each bank 6 to 8%), while its
+       DAT out never stalled. A read to any bank therefore replays while a
+       single bank is busy. Advertising space per bank, so that only reads
+       to the full bank replay, is the likely fix, and it lies in the data
+       array and the pipeline's data-array request path, which were not
+       changed. In bw_mem_stream no pass replays, and each line costs three
+       passes (the read's lookup, its completion pass after the memory data
+       and the EVICT's lookup), so a slice takes one line every three cycles
+       and keeps 0.33 x 74 cycles, about 24.7 reads, in flight. The 36 reads
+       of the target need 0.5 lines per cycle per slice, that is 1.5 passes
+       per cycle, or 1.0 with no completion pass for a read from memory, so
+       the target cannot be met with one pass per cycle as designed. Best
+       figures: 2.88 beats per cycle (bw_slc_hit_d64) and 24.8 reads in
+       flight (bw_mem_stream).

@@ -1266,6 +1266,39 @@ kept 24.8 to 24.9 and 26.5 to 26.7 reads in flight, so the shortfall is in
 the home, not in the requesters. hold_bound's reads were retried 12 cycles
 after acceptance.
 
+The two failing tests were traced on the RTL of commit e1ec8a5 with
+``make test`` in Verilator (bw_slc_hit_d64 on seed 217, bw_mem_stream on
+seed 218, and bw_slc_hit on seed 203 for comparison). A probe module bound
+into a copy of the testbench counted, per slice and cycle, the REQ messages
+taken and held, the pipeline passes by kind, the replays by wake cause, the
+chain heads waiting for their lookup and the data array's space. The
+slices gave the same counts within 0.01, and the figures of slice 0 over
+the 2,000 cycles up to cycle 8,000 are given in the following table.
+
+==============  =========  ========  =======  =======  ==========  =======  =======
+Test            REQ taken  REQ held  Read     EVICT    Completion  Replays  No data
+                                     lookups  lookups  passes               space
+==============  =========  ========  =======  =======  ==========  =======  =======
+bw_slc_hit      1.00       0.00      0.50     0.50     0.00        0.00     0.00
+bw_slc_hit_d64  0.72       0.28      0.62     0.38     0.00        0.28     0.29
+bw_mem_stream   0.67       0.33      0.33     0.33     0.33        0.00     --
+==============  =========  ========  =======  =======  ==========  =======  =======
+
+The last column is the share of cycles in which the data array advertised no
+space, which was not counted in bw_mem_stream. The pipeline issued a pass in
+every cycle in all three tests, and 15 heads on average waited for their
+lookup, so in the two failing tests the request stage held a new request for
+the lookup backlog in every cycle in which it took none. Every replay of
+bw_slc_hit_d64 waited for data array space, which the array advertises only
+while each of its four banks holds at most two queued lines. Each bank was
+over that limit in 6% to 8% of cycles, and the array's DAT out never
+stalled. In bw_mem_stream each line takes three passes, the read's lookup
+and completion pass and the EVICT's lookup (Lisburn-HN Known Issues, item
+20). A replay for data array space that waited for a read to leave the array
+after its result, instead of returning to the lookup at once, was tried on a
+copy of the RTL and gave 2.89 beats per cycle on seed 217, within the spread
+of the table above, so it was not kept.
+
 ============
 Cover points
 ============
