@@ -435,10 +435,13 @@ each.
        four banks holds at most two queued lines, and one bank or another
        was over that limit in 29% of cycles (each bank 6 to 8%), while its
        DAT out never stalled. A read to any bank therefore replays while a
-       single bank is busy. Advertising space per bank, so that only reads
-       to the full bank replay, is the likely fix, and it lies in the data
-       array and the pipeline's data-array request path, which were not
-       changed. In bw_mem_stream no pass replays, and each line costs three
+       single bank is busy. Space advertised per bank, so that only reads
+       to a full bank replay, was tried on a copy of the RTL (Verilator,
+       listed seeds): bw_slc_hit_d64 rose to 2.98 and bw_slc_hit_d32 to
+       3.84, but 0.26 passes per cycle still replayed and each bank was
+       over its limit in 27% to 40% of cycles, so that change alone does
+       not reach the target. Both the data array and the pipeline's
+       data-array request path are left unchanged. In bw_mem_stream no pass replays, and each line costs three
        passes (the read's lookup, its completion pass after the memory data
        and the EVICT's lookup), so a slice takes one line every three cycles
        and keeps 0.33 x 74 cycles, about 24.7 reads, in flight. The 36 reads

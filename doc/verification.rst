@@ -1297,7 +1297,12 @@ and completion pass and the EVICT's lookup (Lisburn-HN Known Issues, item
 20). A replay for data array space that waited for a read to leave the array
 after its result, instead of returning to the lookup at once, was tried on a
 copy of the RTL and gave 2.89 beats per cycle on seed 217, within the spread
-of the table above, so it was not kept.
+of the table above, so it was not kept. Space advertised per bank,
+tried on a copy of the RTL and the testbench in the same way, gave 2.98
+beats per cycle in bw_slc_hit_d64 (seed 217), 3.84 in bw_slc_hit_d32 (seed
+216), 4.00 in bw_slc_hit (seed 203) and 24.65 reads in flight in slice 0 of
+bw_mem_stream (seed 218), with 0.26 passes per cycle still replayed in
+bw_slc_hit_d64.
 
 ============
 Cover points
