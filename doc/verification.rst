@@ -1238,6 +1238,27 @@ fair_one_line   First-arrival order, one retry at most       ``make test``   pas
 Seed runs of the targets
 ------------------------
 
+The targets of the RTL as shipped (commit 9abdfcc) were run on seeds 1 to 19
+and the seed of each test list line, in both simulators, with the runner of
+``make test`` given a list of those seeds, five runs at a time on a machine
+shared with other work. Each row of the following table gives 20 runs per
+simulator. The two simulators gave the same figure on every seed. Every run
+passed except those of bw_slc_hit_d64, which missed the limit on every seed.
+
+==============  ============  =============================  ==========  ======================
+Test            Listed seed   Figure                         Limit       Min, median, max
+==============  ============  =============================  ==========  ======================
+lat_slc_hit     201           First beat after acceptance    18 cycles   18, 18, 18
+lat_forward     202           Port to port beyond the owner  8 cycles    8, 8, 8
+lat_forward     202           Whole read less the owner      26 cycles   24, 24, 24
+bw_slc_hit      203           Beats per cycle, depth 16      3.2         3.99, 4.00, 4.00
+bw_slc_hit_d32  216           Beats per cycle, depth 32      3.2         3.35, 3.43, 3.51
+bw_slc_hit_d64  217           Beats per cycle, depth 64      3.2         2.86, 2.86, 2.89
+==============  ============  =============================  ==========  ======================
+
+The earlier runs below are of older RTL and are kept for the changes they
+measured.
+
 bw_slc_hit, lat_slc_hit and lat_forward were run on seeds 1 to 19 and 203 (the
 seed of their test list line) with the test runner of ``make test``
 (``dv/run_tests.sh``), one run per seed and simulator, two runs at a time. The
