@@ -46,10 +46,11 @@ each.
    * - 1
      - The full top meets 480 MHz at the slow corner in the synthesis
        estimate only, by 10.2 ps
-     - Measured by ``make synth`` once on the RTL of commit 1bb6c41, which
-       gives each bank of the SLC data array its own stage and read data
-       registers, estimate after buffering, 2,108,182 cells, 2,579,876 um2,
-       with 10.2 ps of setup slack. Its worst path runs from
+     - Measured by ``make synth`` once on the RTL as shipped (commit
+       9abdfcc), estimate after buffering, 2,115,174 cells, 2,580,279 um2,
+       with 10.2 ps of setup slack. The RTL of commit 1bb6c41, which gives
+       each bank of the SLC data array its own stage and read data
+       registers, gave the same slack. Its worst path runs from
        ``fab_port_dati_ready`` to the DAT in FIFO of a port. The RTL of
        commit f48aacd gave 23.2 ps, and two runs on the RTL of commit
        2649ddb and one on that of commit 6ceead5 gave 25.3 ps, where the

@@ -70,38 +70,36 @@ The tools that run each step, and their versions, are listed in
 
 ## Results
 
-The targets are the specification's. The figures below were measured in
-Verilator on the RTL of commit 2649ddb by the named top-level tests,
-run on the seeds given with the runner of `make test`. The latency rows give
-the worst figure over those seeds and the throughput row the minimum, median
-and maximum. The second simulator gave the same figures on every seed run
-there on this RTL (seeds 1 to 19 and the listed seed of the latency tests,
-seeds 1 to 12 of bw_slc_hit), and `make test` gives them on the listed seeds
-in both simulators. The figures of each seed are in the Lisburn-HN
-Verification Plan (seed runs of the targets). Timing was measured by `make
-synth` on the full top at the slow corner of the reference flow. Open items
-are in [doc/known_issues.rst](doc/known_issues.rst).
+The targets are the specification's. The figures below were measured on the
+RTL of commit 9abdfcc by the named top-level tests, on seeds 1 to 19 and the
+seed of each test's line in `dv/top/tests.txt`, with the runner of `make
+test`, in Verilator and in the second simulator. Both simulators gave the same
+figure on every seed. The latency rows give the worst figure over the seeds,
+and the throughput rows the minimum, median and maximum. The figures of each
+run are in the Lisburn-HN Verification Plan (seed runs of the targets). The
+clock was measured by `make synth` on the full top at the slow corner of the
+reference flow. Open items are in [doc/known_issues.rst](doc/known_issues.rst).
 
-| Target                                          | Limit        | Measured                | Measured by   |
-|-------------------------------------------------|--------------|-------------------------|---------------|
-| SLC-hit read, first beat after acceptance       | 18 cycles    | 18 cycles               | lat_slc_hit, seeds 201 and 1 to 3 (commit 1bb6c41) |
-| Forward, port to port beyond the owner's time   | 8 cycles     | 8 cycles                | lat_forward, seeds 1 to 19, 202 and 203 |
-| Forward, whole read less the owner's time       | 26 cycles    | 24 cycles               | lat_forward, seeds 1 to 19, 202 and 203 |
-| Random SLC-hit reads, DAT out beats per cycle   | 3.2          | 4.00 min, median and max | bw_slc_hit, seeds 1 to 19 and 203 |
-| 16 RD_UNIQUE to one line, order and retries     | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line |
-| 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries | fair_one_line_atomic |
-| Clock at the slow corner                        | 480 MHz (2,083 ps) | met, 10.2 ps of slack | make synth (commit 1bb6c41) |
+| Target                                                    | Limit                           | Measured                    | Measured by                               |
+|-----------------------------------------------------------|---------------------------------|-----------------------------|-------------------------------------------|
+| SLC-hit read, first beat after acceptance                 | 18 cycles                       | 18 cycles                   | lat_slc_hit, seeds 1 to 19 and 201        |
+| Forward, port to port beyond the owner's time             | 8 cycles                        | 8 cycles                    | lat_forward, seeds 1 to 19 and 202        |
+| Forward, whole read less the owner's time                 | 26 cycles                       | 24 cycles                   | lat_forward, seeds 1 to 19 and 202        |
+| Random SLC-hit reads, 16 outstanding per requester        | 3.2 beats per cycle             | 3.99, 4.00, 4.00            | bw_slc_hit, seeds 1 to 19 and 203         |
+| Random SLC-hit reads, 32 outstanding per requester        | 3.2 beats per cycle             | 3.35, 3.43, 3.51            | bw_slc_hit_d32, seeds 1 to 19 and 216     |
+| Random SLC-hit reads, 64 outstanding per requester        | 3.2 beats per cycle             | 2.86, 2.86, 2.89 (missed)   | bw_slc_hit_d64, seeds 1 to 19 and 217     |
+| 16 RD_UNIQUE to one line, order and retries               | 0 out of order, 1 retry at most | 0 out of order, 0 retries   | fair_one_line, seed 204                   |
+| 16 RD_UNIQUE and ATOMIC to one line, order and retries    | 0 out of order, 1 retry at most | 0 out of order, 0 retries   | fair_one_line_atomic, seed 205            |
+| Clock at the slow corner                                  | 480 MHz (2,083 ps)              | met, 10.2 ps of slack       | make synth                                |
 
-The SLC-hit row and the clock figure are of the RTL of commit 1bb6c41, which
-gives each bank of the SLC data array its own stage and read data registers.
-lat_slc_hit was run on it on seeds 201 and 1 to 3 in both simulators, and
-seeds 4 to 19 have not been run on it. The clock figure is of one run of
-`make synth` on that RTL, in the synthesis estimate after buffering. The
-RTL as shipped before it (commit f48aacd) gave 23.2 ps. Three runs on the RTL of
-commits 2649ddb and 6ceead5 gave 25.3 ps. The full top has not been laid out.
-The synthesis figures of the full top (2,108,182 cells, 2,579,876 um2 on commit 1bb6c41) are given
-with their paths in [syn/README.rst](syn/README.rst), and the layout of each
-unit by `make pnr` beside them.
+The throughput target is missed with 64 reads outstanding per requester,
+because the slice pipeline's one pass per cycle is spent on reads replayed
+for data array space (known issue 24). The SLC-hit read meets its limit with
+no margin. The clock figure is the synthesis estimate after buffering, from
+one run. The full top has not been laid out. The synthesis figures of the
+full top are given with their paths in [syn/README.rst](syn/README.rst), and
+the layout of each unit by `make pnr` beside them, each with the commit of
+the RTL it was made on.
 
 ## Layout
 
