@@ -25,7 +25,11 @@ rand_io_mix_s1001 once returned in the second simulator came from an I/O
 write fault that was fixed before the last release (Lisburn-HN Verification
 Plan, seed sweep). The design passes ``make
 lint``, ``make elab``, ``make formal`` and ``make mutants``, and ``make
-synth`` meets the clock on the full top (issue 1). ``make pnr`` closes on each of the eleven units. The other
+synth`` meets the clock on the full top (issue 1). ``make pnr`` closes on each of the eleven units, each on the RTL
+named in its row of the layout table (Lisburn-HN Physical Design, layout
+results). The tracker's RTL has changed since its layout, by the hold of new
+requests in its request stage and the entry index taken as an input, and it
+was not laid out again. The other
 items are unmet targets, steps of the release flow that have not been run
 or have not closed, and weaknesses found by reasoning or by the checks.
 
