@@ -367,6 +367,13 @@ space, a write-back buffer slot, an SF way, a back-invalidation entry or an
 SLC way) is replayed, and the tracker wakes it on the event named in the
 result, never by polling.
 
+A data array read is replayed only when the bank it reads has no space. The
+data array advertises space per bank (``da_pipe_space``, one bit per bank),
+and P4 tests the bit of the pass's bank, which is ``set[1:0]`` of its data
+array request (``PA[7:6]``). A busy bank therefore costs passes only for the
+reads that go to it. The tracker wakes a pass replayed for data array space
+on the freed event of its own line's bank (see Data path).
+
 SF and SLC organization
 -----------------------
 
@@ -460,6 +467,19 @@ mask, row and write code word, and its own read data register, both placed
 with the bank, and no bank-select logic sits between these registers and
 the macro pins. The steps of one access are given in the following table,
 counted from the cycle S in which the access takes its slot.
+
+A bank advertises space while its read queue holds at most two lines. The
+bit is formed from the queue's count register and is tested at P4 in the
+cycle the read is issued, while the bound checker allows a read in the
+cycle after the bit was last seen set. Two lines of margin per bank cover
+both cases, so a read never meets a full queue. The freed event
+``da_trk_space_freed`` is a register per bank that is set for one cycle
+when the bank's space bit rises, computed from the queue's next count. A
+replayed pass that waits for data array space wakes only on its own bank's
+event, or goes straight back if that event came while it was in the
+pipeline. Every rise wakes only the passes waiting on that bank, and a bank
+without space always has a read queued, so its space returns without help
+from the tracker.
 
 =====  =======================================================================
 Cycle  Work
