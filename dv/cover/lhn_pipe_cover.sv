@@ -26,7 +26,7 @@ module lhn_pipe_cover
     input logic                                   pipe_trk_binv_valid,
     input lhn_binv_req_t                          pipe_trk_binv,
     input logic                                   mem_pipe_wbb_avail,
-    input logic                                   da_pipe_space
+    input logic                   [NUM_BANKS-1:0] da_pipe_space
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -190,7 +190,7 @@ module lhn_pipe_cover
   // ---------------------------------------------------------------------------
 
   c_wbb_full: cover property (!mem_pipe_wbb_avail);
-  c_data_queue_full: cover property (!da_pipe_space);
+  c_data_queue_full: cover property (da_pipe_space != '1);
 
   // ---------------------------------------------------------------------------
   // Counts for directed tests

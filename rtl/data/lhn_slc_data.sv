@@ -12,10 +12,10 @@ module lhn_slc_data
     input lhn_slice_cfg_t                      cfg_da_cfg,
 
     // Line reads from the pipeline
-    input  logic        pipe_da_req_valid,
-    input  lhn_da_req_t pipe_da_req,
-    output logic        da_pipe_space,
-    output logic        da_trk_space_freed,
+    input  logic                        pipe_da_req_valid,
+    input  lhn_da_req_t                 pipe_da_req,
+    output logic        [NUM_BANKS-1:0] da_pipe_space,
+    output logic        [NUM_BANKS-1:0] da_trk_space_freed,
 
     // Line writes from the tracker, one beat at a time
     input  logic                         trk_da_wr_valid,
@@ -64,9 +64,9 @@ module lhn_slc_data
   localparam int unsigned PoisonOffset = WORD_WIDTH;
   localparam int unsigned CheckOffset = WORD_WIDTH + WORD_POISON_WIDTH;
 
-  // The pipeline may present a request one cycle after it sampled da_pipe_space, so space is
-  // advertised only while every bank can still take two lines.
-  localparam int unsigned SpaceLimit = ReadDepth - 2;
+  // The pipeline tests a bank's space in the cycle it presents the request, so a bank with one
+  // free line advertises space. Registering da_pipe_space would need a second line of margin.
+  localparam int unsigned SpaceLimit = ReadDepth - 1;
 
   typedef struct packed {
     lhn_da_req_t           req;
@@ -157,6 +157,7 @@ module lhn_slc_data
   logic        [      NUM_BANKS-1:0]                       read_push;
   logic        [      NUM_BANKS-1:0]                       read_full;
   logic        [      NUM_BANKS-1:0]                       bank_has_space;
+  logic        [      NUM_BANKS-1:0]                       bank_space_next;
   logic        [      NUM_BANKS-1:0]                       bank_idle;
   logic        [      NUM_BANKS-1:0]                       head_is_read;
   logic        [      NUM_BANKS-1:0]                       read_want;
@@ -299,6 +300,8 @@ module lhn_slc_data
     assign read_head[bank] = read_slot_t'(read_out);
     assign write_head[bank] = write_slot_t'(write_out);
     assign bank_has_space[bank] = read_count <= ReadCountW'(SpaceLimit);
+    assign bank_space_next[bank] = (read_count + ReadCountW'(read_push[bank]) -
+                                    ReadCountW'(read_pop[bank])) <= ReadCountW'(SpaceLimit);
     assign bank_idle[bank] = !read_valid[bank] && !write_valid[bank];
 
     // Head of the bank in arrival order
@@ -454,13 +457,14 @@ module lhn_slc_data
     end
   end
 
-  assign da_pipe_space = &bank_has_space;
+  assign da_pipe_space = bank_has_space;
 
+  // Space freed, set in the cycle a bank's space returns
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      da_trk_space_freed <= 1'b0;
+      da_trk_space_freed <= '0;
     end else begin
-      da_trk_space_freed <= |read_pop;
+      da_trk_space_freed <= bank_space_next & ~bank_has_space;
     end
   end
 

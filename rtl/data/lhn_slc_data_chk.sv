@@ -10,7 +10,8 @@ module lhn_slc_data_chk
     input logic                            rst_n,
     input logic                            pipe_da_req_valid,
     input lhn_da_req_t                     pipe_da_req,
-    input logic                            da_pipe_space,
+    input logic          [  NUM_BANKS-1:0] da_pipe_space,
+    input logic          [  NUM_BANKS-1:0] da_trk_space_freed,
     input logic                            trk_da_wr_valid,
     input lhn_da_wr_t                      trk_da_wr,
     input logic                            da_trk_wr_ready,
@@ -103,9 +104,27 @@ module lhn_slc_data_chk
   assert property (pipe_da_req_valid |-> pipe_da_req.op == DA_READ)
   else $error("lhn_slc_data request opcode %0d is not a read", pipe_da_req.op);
 
+  // Request's bank and the space of the cycle before
+  logic [BANK_WIDTH-1:0] request_bank;
+  logic [ NUM_BANKS-1:0] space_q;
+
+  assign request_bank = pipe_da_req.set[BANK_WIDTH-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      space_q <= '1;
+    end else begin
+      space_q <= da_pipe_space;
+    end
+  end
+
   a_request_had_space :
-  assert property (pipe_da_req_valid |-> da_pipe_space || $past(da_pipe_space))
-  else $error("lhn_slc_data request without advertised space");
+  assert property (pipe_da_req_valid |-> da_pipe_space[request_bank])
+  else $error("lhn_slc_data request to bank %0d without advertised space", request_bank);
+
+  a_freed_on_rise :
+  assert property (da_trk_space_freed == (da_pipe_space & ~space_q))
+  else $error("lhn_slc_data space freed %b does not match the rise of space", da_trk_space_freed);
 
   a_read_queue_room :
   assert property ((read_push & read_full) == '0)
@@ -191,6 +210,7 @@ bind lhn_slc_data lhn_slc_data_chk u_lhn_slc_data_chk (
     .pipe_da_req_valid   (pipe_da_req_valid),
     .pipe_da_req         (pipe_da_req),
     .da_pipe_space       (da_pipe_space),
+    .da_trk_space_freed  (da_trk_space_freed),
     .trk_da_wr_valid     (trk_da_wr_valid),
     .trk_da_wr           (trk_da_wr),
     .da_trk_wr_ready     (da_trk_wr_ready),

@@ -46,7 +46,7 @@ module lhn_pipe
     output logic            [LINE_ADDR_WIDTH-1:0] pipe_mem_wbb_alloc_line,
     output logic                                  pipe_da_req_valid,
     output lhn_da_req_t                           pipe_da_req,
-    input  logic                                  da_pipe_space,
+    input  logic            [      NUM_BANKS-1:0] da_pipe_space,
 
     // Sets read by maintenance walk passes
     output logic          pipe_maint_walk_valid,
@@ -402,7 +402,7 @@ module lhn_pipe
   // pass replays without a side effect
   assign binv_request = action_p4.binv && trk_pipe_binv_avail;
   assign wbb_short    = action_p4.wbb_alloc && !mem_pipe_wbb_avail;
-  assign da_short     = action_p4.da_read && !da_pipe_space;
+  assign da_short     = action_p4.da_read && !da_pipe_space[pipe_da_req.set[BANK_WIDTH-1:0]];
   assign replay_p4    = result_p4.replay || wbb_short || da_short;
   assign issue_p4     = valid_p4 && !replay_p4;
 

@@ -9,43 +9,43 @@ module lhn_pipe_chk
   import lhn_pkg::*;
   import lhn_pipe_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              pipe_init_done,
-    input logic                              trk_pipe_pass_valid,
-    input lhn_pass_t                         trk_pipe_pass,
-    input lhn_pipe_busy_t                    pipe_trk_busy,
-    input logic                              pipe_trk_result_valid,
-    input lhn_pass_result_t                  pipe_trk_result,
-    input logic                              valid_p1,
-    input logic                              valid_p2,
-    input logic                              valid_p3,
-    input logic                              valid_p4,
-    input lhn_pass_t                         pass_p1,
-    input lhn_pass_t                         pass_p3,
-    input lhn_pass_t                         pass_p4,
-    input lhn_pipe_ecc_view_t                sf_view_p3,
-    input lhn_pipe_ecc_view_t                tag_view_p3,
-    input lhn_lock_mask_t                    lock_p3,
-    input lhn_pipe_action_t                  action_p3,
-    input lhn_pipe_action_t                  action_p4,
-    input lhn_pass_result_t                  result_p4,
-    input logic                              issue_p4,
-    input logic               [ SF_WAYS-1:0] sf_write_p4,
-    input logic               [ SF_WAYS-1:0] sf_invalidate_p4,
-    input logic               [SLC_WAYS-1:0] tag_invalidate_p4,
-    input logic               [SLC_WAYS-1:0] tag_write_p4,
-    input logic                              plru_write_p4,
-    input logic                              pipe_trk_cam_valid,
-    input logic                              trk_pipe_binv_avail,
-    input logic                              pipe_trk_binv_valid,
-    input logic                              pipe_snp_req_valid,
-    input logic                              pipe_mem_rd_valid,
-    input logic                              mem_pipe_wbb_avail,
-    input logic                              pipe_mem_wbb_alloc_valid,
-    input logic                              pipe_da_req_valid,
-    input lhn_da_req_t                       pipe_da_req,
-    input logic                              da_pipe_space
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               pipe_init_done,
+    input logic                               trk_pipe_pass_valid,
+    input lhn_pass_t                          trk_pipe_pass,
+    input lhn_pipe_busy_t                     pipe_trk_busy,
+    input logic                               pipe_trk_result_valid,
+    input lhn_pass_result_t                   pipe_trk_result,
+    input logic                               valid_p1,
+    input logic                               valid_p2,
+    input logic                               valid_p3,
+    input logic                               valid_p4,
+    input lhn_pass_t                          pass_p1,
+    input lhn_pass_t                          pass_p3,
+    input lhn_pass_t                          pass_p4,
+    input lhn_pipe_ecc_view_t                 sf_view_p3,
+    input lhn_pipe_ecc_view_t                 tag_view_p3,
+    input lhn_lock_mask_t                     lock_p3,
+    input lhn_pipe_action_t                   action_p3,
+    input lhn_pipe_action_t                   action_p4,
+    input lhn_pass_result_t                   result_p4,
+    input logic                               issue_p4,
+    input logic               [  SF_WAYS-1:0] sf_write_p4,
+    input logic               [  SF_WAYS-1:0] sf_invalidate_p4,
+    input logic               [ SLC_WAYS-1:0] tag_invalidate_p4,
+    input logic               [ SLC_WAYS-1:0] tag_write_p4,
+    input logic                               plru_write_p4,
+    input logic                               pipe_trk_cam_valid,
+    input logic                               trk_pipe_binv_avail,
+    input logic                               pipe_trk_binv_valid,
+    input logic                               pipe_snp_req_valid,
+    input logic                               pipe_mem_rd_valid,
+    input logic                               mem_pipe_wbb_avail,
+    input logic                               pipe_mem_wbb_alloc_valid,
+    input logic                               pipe_da_req_valid,
+    input lhn_da_req_t                        pipe_da_req,
+    input logic               [NUM_BANKS-1:0] da_pipe_space
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -188,7 +188,7 @@ module lhn_pipe_chk
   else $error("lhn_pipe took a write-back slot with none free");
 
   a_da_space :
-  assert property (pipe_da_req_valid |-> da_pipe_space)
+  assert property (pipe_da_req_valid |-> da_pipe_space[pipe_da_req.set[BANK_WIDTH-1:0]])
   else $error("lhn_pipe issued a data array request without space");
 
   a_victim_read_with_slot :

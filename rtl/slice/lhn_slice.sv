@@ -107,8 +107,8 @@ module lhn_slice
 
   logic                       pipe_da_req_valid;
   lhn_da_req_t                pipe_da_req;
-  logic                       da_pipe_space;
-  logic                       da_trk_space_freed;
+  logic       [NUM_BANKS-1:0] da_pipe_space;
+  logic       [NUM_BANKS-1:0] da_trk_space_freed;
 
   logic                       trk_da_wr_valid;
   lhn_da_wr_t                 trk_da_wr;

@@ -88,7 +88,7 @@ module lhn_tracker
     input  lhn_buf_wr_t                   da_trk_buf_wr,
     input  logic                          da_trk_rd_done_valid,
     input  logic        [ENTRY_WIDTH-1:0] da_trk_rd_done_entry,
-    input  logic                          da_trk_space_freed,
+    input  logic        [  NUM_BANKS-1:0] da_trk_space_freed,
 
     // Last beats of direct data array reads, as they leave the array
     input logic                   dout_trk_da_done_valid,
@@ -294,7 +294,7 @@ module lhn_tracker
         .event_entry_freed(event_entry_freed),
         .event_binv_freed (event_binv_freed),
         .event_wbb_freed  (mem_trk_wbb_freed),
-        .event_da_space   (da_trk_space_freed),
+        .event_da_space   (da_trk_space_freed[bank_of(entry_view[index].req.line_addr)]),
         .view             (entry_view[index]),
         .snoop_error      (snoop_error[index])
     );

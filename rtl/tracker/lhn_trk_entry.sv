@@ -215,13 +215,15 @@ module lhn_trk_entry
   assign event_now[SeenWbb]   = event_wbb_freed;
   assign event_now[SeenDa]    = event_da_space;
 
-  // A replay whose wake event already happened during the pass goes straight back
+  // A replay whose wake event already happened during the pass goes straight back. A pass short
+  // of data array space tested its bank at P4 in the result cycle, so any earlier rise was taken
+  // by another read and only a later one wakes it.
   always_comb begin
     case (result.wake)
       WAKE_SF_WAY, WAKE_SLC_WAY: woken = seen_q[SeenFreed] || event_now[SeenFreed];
       WAKE_BINV_FREE:            woken = seen_q[SeenBinv] || event_now[SeenBinv];
       WAKE_WBB_FREE:             woken = seen_q[SeenWbb] || event_now[SeenWbb];
-      WAKE_DA_SPACE:             woken = seen_q[SeenDa] || event_now[SeenDa];
+      WAKE_DA_SPACE:             woken = event_now[SeenDa];
       default:                   woken = 1'b1;
     endcase
   end

@@ -83,8 +83,8 @@ module tb_slc_data;
   lhn_slice_cfg_t                   cfg;
   logic                             pipe_da_req_valid;
   lhn_da_req_t                      pipe_da_req;
-  logic                             da_pipe_space;
-  logic                             da_trk_space_freed;
+  logic [NUM_BANKS-1:0]             da_pipe_space;
+  logic [NUM_BANKS-1:0]             da_trk_space_freed;
   logic                             trk_da_wr_valid;
   lhn_da_wr_t                       trk_da_wr;
   logic                             da_trk_wr_ready;
@@ -663,14 +663,16 @@ module tb_slc_data;
       end
     end
 
-    // Reads only while space was advertised, which the design sees one cycle later
-    if (allow_reads && da_pipe_space && chance(read_pct)) begin
+    // Reads only to a bank that advertised space. The space seen here is one cycle old, so a
+    // bank that takes a read in this cycle gets no other in the next.
+    if (allow_reads && chance(read_pct)) begin
       int id;
       int line;
       id   = free_id();
       line = (read_force_line >= 0) ? read_force_line : below(Lines);
       if ((stall_bank >= 0) && (read_force_line < 0)) line = pick_line(chance(25));
-      if (id >= 0) begin
+      if ((id >= 0) && da_pipe_space[line_set[line][BANK_WIDTH-1:0]] &&
+          !(pipe_da_req_valid && (pipe_da_req.set[BANK_WIDTH-1:0] == line_set[line][BANK_WIDTH-1:0]))) begin
         lhn_da_req_t req;
         int          slot;
         req.op            = DA_READ;

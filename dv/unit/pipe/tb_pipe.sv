@@ -54,7 +54,7 @@ module tb_pipe;
   logic             [LINE_ADDR_WIDTH-1:0] pipe_mem_wbb_alloc_line;
   logic                                   pipe_da_req_valid;
   lhn_da_req_t                            pipe_da_req;
-  logic                                   da_pipe_space;
+  logic [NUM_BANKS-1:0]                   da_pipe_space;
   lhn_ras_event_t                         pipe_cfg_sf_corr_event;
   lhn_ras_event_t                         pipe_cfg_sf_uncorr_event;
   lhn_ras_event_t                         pipe_cfg_tag_corr_event;
@@ -141,6 +141,7 @@ module tb_pipe;
 
   int                                new_percent;
   int                                da_space_percent;
+  int                                space_draw;
   int                                wbb_avail_percent;
   int                                binv_avail_percent;
   int                                mem_err_percent;
@@ -758,7 +759,7 @@ module tb_pipe;
     if (pass_flight.cam) fail({where, ": CAM query although a way was free"});
     if (pipe_trk_binv_valid) fail({where, ": back-invalidation request although a way was free"});
 
-    if ((wbb_wanted && !mem_pipe_wbb_avail) || (da_wanted && !da_pipe_space)) begin
+    if ((wbb_wanted && !mem_pipe_wbb_avail) || (da_wanted && !da_pipe_space[bank_of(line_addr[line])])) begin
       lhn_wake_e wake;
       wake = (wbb_wanted && !mem_pipe_wbb_avail) ? WAKE_WBB_FREE : WAKE_DA_SPACE;
       if (!r.replay || (r.wake != wake)) begin
@@ -1158,7 +1159,7 @@ module tb_pipe;
       txn[entry].ready_at = cycle + 1 + int'($urandom_range(0, 8));
       return;
     end
-    if ((victim_read || writeback || slc_read) && !da_pipe_space) begin
+    if ((victim_read || writeback || slc_read) && !da_pipe_space[bank_of(line_addr[line])]) begin
       if (!r.replay || (r.wake != WAKE_DA_SPACE))
         fail({where, ": expected replay for data array space"});
       expect_quiet(where);
@@ -1369,7 +1370,11 @@ module tb_pipe;
     trk_pipe_cam_hit = cam_next;
     lock_next = '0;
     cam_next = 0;
-    da_pipe_space = (int'($urandom_range(0, 99)) < da_space_percent);
+    // One draw per cycle as for the other resources, offset per bank so that the banks differ
+    space_draw = int'($urandom_range(0, 99));
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      da_pipe_space[bank] = ((space_draw + bank * 100 / NUM_BANKS) % 100) < da_space_percent;
+    end
     mem_pipe_wbb_avail = (int'($urandom_range(0, 99)) < wbb_avail_percent);
     mem_pipe_wbb_slot = WBB_SLOT_WIDTH'($urandom);
     trk_pipe_binv_avail = (int'($urandom_range(0, 99)) < binv_avail_percent) && binv_entry_free();
@@ -1503,7 +1508,7 @@ module tb_pipe;
     trk_pipe_binv_avail = 1'b0;
     mem_pipe_wbb_avail = 1'b1;
     mem_pipe_wbb_slot = '0;
-    da_pipe_space = 1'b1;
+    da_pipe_space = '1;
     cfg_pipe_cfg = '0;
     flight.delete();
     lock_next = '0;

@@ -216,7 +216,7 @@ module tb_tracker;
   logic             [  5:0] da_rd_done_entry;
   logic                     da_port_done_valid;
   logic             [  5:0] da_port_done_entry;
-  logic                     da_space;
+  logic             [  3:0] da_space;
   logic                     mem_wr_valid;
   lhn_wbb_wr_t              mem_wr;
   logic                     mem_wr_ready;
@@ -440,7 +440,7 @@ module tb_tracker;
   bit                hist_valid       [HistoryCycles];
   logic        [9:0] hist_set         [HistoryCycles];
   int                wake_wbb_cycle;
-  int                wake_da_cycle;
+  int                wake_da_cycle     [4];
 
   typedef struct {
     int               due;
@@ -1320,8 +1320,9 @@ module tb_tracker;
       if (txns[t].replay_wake == int'(WAKE_WBB_FREE) && wake_wbb_cycle < txns[t].replay_cycle) begin
         fail($sformatf("entry %0d replayed before a write-back buffer slot freed", pass.entry));
       end
-      if (txns[t].replay_wake == int'(WAKE_DA_SPACE) && wake_da_cycle < txns[t].replay_cycle) begin
-        fail($sformatf("entry %0d replayed before data array space freed", pass.entry));
+      if (txns[t].replay_wake == int'(WAKE_DA_SPACE) &&
+          wake_da_cycle[bank_of(pass.line_addr)] < txns[t].replay_cycle) begin
+        fail($sformatf("entry %0d replayed before its bank's data array space freed", pass.entry));
       end
       txns[t].replay_pending = 1'b0;
       item.value             = lookup_result(t, pass.entry);
@@ -2326,14 +2327,16 @@ module tb_tracker;
 
     // Replay wake events, at random
     wbb_freed <= 1'b0;
-    da_space  <= 1'b0;
+    da_space  <= '0;
     if (chance(knob_wake_percent)) begin
       wbb_freed <= 1'b1;
       wake_wbb_cycle = next;
     end
-    if (chance(knob_wake_percent)) begin
-      da_space <= 1'b1;
-      wake_da_cycle = next;
+    for (int bank = 0; bank < 4; bank++) begin
+      if (chance(knob_wake_percent)) begin
+        da_space[bank] <= 1'b1;
+        wake_da_cycle[bank] = next;
+      end
     end
 
     // Readies
@@ -2495,7 +2498,7 @@ module tb_tracker;
     model_waiting[0] = 0;
     model_waiting[1] = 0;
     wake_wbb_cycle   = -1;
-    wake_da_cycle    = -1;
+    wake_da_cycle    = '{default: -1};
   endtask
 
   task automatic set_defaults();
@@ -2571,7 +2574,7 @@ module tb_tracker;
     da_rd_done_entry  = '0;
     da_port_done_valid = 1'b0;
     da_port_done_entry = '0;
-    da_space          = 1'b0;
+    da_space          = '0;
     mem_wr_ready      = 1'b1;
     mem_wr_done_valid = 1'b0;
     mem_wr_done_entry = '0;

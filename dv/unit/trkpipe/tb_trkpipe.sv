@@ -69,7 +69,7 @@ module tb_trkpipe;
   logic             [LINE_ADDR_WIDTH-1:0] pipe_mem_wbb_alloc_line;
   logic                                   pipe_da_req_valid;
   lhn_da_req_t                            pipe_da_req;
-  logic                                   da_pipe_space;
+  logic             [      NUM_BANKS-1:0] da_pipe_space;
   lhn_ras_event_t                         pipe_cfg_sf_corr_event;
   lhn_ras_event_t                         pipe_cfg_sf_uncorr_event;
   lhn_ras_event_t                         pipe_cfg_tag_corr_event;
@@ -212,6 +212,12 @@ module tb_trkpipe;
 
   function automatic bit chance(int percent);
     return int'($urandom_range(0, 99)) < percent;
+  endfunction
+
+  function automatic logic [NUM_BANKS-1:0] bank_chance(int percent);
+    logic [NUM_BANKS-1:0] bits;
+    for (int bank = 0; bank < NUM_BANKS; bank++) bits[bank] = chance(percent);
+    return bits;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -697,7 +703,7 @@ module tb_trkpipe;
     new_valid           <= (linking >= 0);
     new_entry           <= (linking >= 0) ? ENTRY_WIDTH'(linking) : '0;
     new_req             <= (linking >= 0) ? req[linking] : '0;
-    da_pipe_space       <= chance(space_percent);
+    da_pipe_space       <= bank_chance(space_percent);
     mem_pipe_wbb_avail  <= chance(wbb_percent);
     mem_pipe_wbb_slot   <= WBB_SLOT_WIDTH'($urandom);
     trk_pipe_binv_avail <= (free_entry(BINV_FIRST, BINV_ENTRIES) >= 0);
@@ -837,7 +843,7 @@ module tb_trkpipe;
     binv_pending_line   = '0;
     mem_pipe_wbb_avail  = 1'b1;
     mem_pipe_wbb_slot   = '0;
-    da_pipe_space       = 1'b1;
+    da_pipe_space       = '1;
     repeat (3) @(negedge clk);
     rst_n  = 1'b1;
     waited = 0;
