@@ -468,19 +468,6 @@ with the bank, and no bank-select logic sits between these registers and
 the macro pins. The steps of one access are given in the following table,
 counted from the cycle S in which the access takes its slot.
 
-A bank advertises space while its read queue holds at most two lines. The
-bit is formed from the queue's count register and is tested at P4 in the
-cycle the read is issued, while the bound checker allows a read in the
-cycle after the bit was last seen set. Two lines of margin per bank cover
-both cases, so a read never meets a full queue. The freed event
-``da_trk_space_freed`` is a register per bank that is set for one cycle
-when the bank's space bit rises, computed from the queue's next count. A
-replayed pass that waits for data array space wakes only on its own bank's
-event, or goes straight back if that event came while it was in the
-pipeline. Every rise wakes only the passes waiting on that bank, and a bank
-without space always has a read queued, so its space returns without help
-from the tracker.
-
 =====  =======================================================================
 Cycle  Work
 =====  =======================================================================
@@ -533,6 +520,22 @@ read queued behind the masked write is therefore started only after the
 merge has taken the bank's stage register, and it reads the merged beat.
 Every access passes through the stage register, so the order of the macro
 accesses of one bank is that of its slots.
+
+A bank advertises space while its read queue holds at most three lines.
+The bit is formed from the queue's count register and is tested at P4 in
+the cycle the read is issued, and the read is pushed in that cycle, so the
+bit of the next cycle already counts it and a read never meets a full
+queue. The bit must therefore reach P4 without a register, which would
+need a second line of margin. The freed event ``da_trk_space_freed`` is a
+register per bank that is set for one cycle when the bank's space bit
+rises, computed from the queue's next count. A pass replayed for data
+array space wakes only on a rise of its own bank's bit after its P4 cycle.
+A rise while the pass was in the pipeline was already taken by another
+read, as the pass found no space, so it does not send the pass straight
+back. A bank without space always has a read queued, so its space returns
+without help from the tracker. Every rise wakes all the passes waiting on
+that bank, and usually only one of them finds space, so the others are
+replayed again.
 
 A beat for a requester is started only when the output FIFO of six beats
 has room for it and for every requester beat still in the read stages

@@ -379,3 +379,77 @@ given in the following table.
        stall flag is replaced by the 16-cycle idle condition, stated the
        same way in both documents.
      - None needed
+
+=======================
+Data array space review
+=======================
+
+The change that has the SLC data array advertise space per bank, so that
+only a read to a bank without space is replayed, was reviewed in the
+architecture before its RTL. The review worked queue overflow, a wake lost
+between the P4 test and the result, the bank index used by the pipeline,
+the data array and the tracker, a victim read, reset, the direct start, a
+masked write holding a bank and the SLC-hit latency budget, and found those
+cases sound. The faults it showed are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 31 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DS-1
+     - The plan kept two lines of margin per bank for a read presented in
+       the cycle after its bank's space was seen. The pipeline tests the
+       bit in the cycle in which it pushes the read, so at a count of two a
+       read is pushed and the next cycle's bit is already clear. The fourth
+       line of every bank was never used, and the checker, which also
+       accepted the bit of the cycle before, would have passed a pipeline
+       acting on a stale bit.
+     - major
+     - A bank advertises space up to three lines. The data array's checker
+       asserts the bit of the request's bank in the request's cycle, as the
+       pipeline's checker does, and the architecture states that the bit
+       reaches P4 without a register.
+     - The data array unit tests pass in both simulators with a bench that
+       sees space one cycle late and skips a bank it read in the cycle
+       before. a_request_had_space and a_read_queue_room held in every
+       unit and top-level run of the change.
+   * - DS-2
+     - Every rise of a bank's space wakes every pass waiting on that bank,
+       and only one read is pushed per rise. With four waiters on a bank
+       that frees a line every four cycles, at least two replay again for
+       each rise, and nothing makes a waiter's next try succeed. The cost
+       per rise grows with the number of waiters.
+     - major
+     - Not fixed. A wake of one waiter per rise must also wake a waiter of
+       a bank whose space stays set, or that waiter sleeps for good. The
+       weakness is listed in the known issues.
+     - None. bw_slc_hit_d64 meets its target with almost no margin.
+   * - DS-3
+     - A pass short of data array space went straight back when its bank's
+       freed event came while it was in the pipeline. The pass had tested
+       its bank at P4 and found no space, so that rise had already been
+       taken, and the pass only polled. With a bank rising every four
+       cycles a waiter went straight back about three times in four.
+     - major
+     - A pass replayed for data array space wakes only on a rise of its
+       bank after its P4 cycle. No rise is missed, because a rise in the
+       P4 cycle would have set the bit that the pass tested.
+     - The tracker unit bench fails a pass that comes back before its own
+       bank's freed event. It fails on a copy of the RTL that wakes on
+       another bank's event and passes on the RTL in both simulators. No
+       test isolates the rule against going straight back.
+   * - DS-4
+     - Per-bank space alone was not shown to reach 3.2 beats per cycle at
+       64 reads outstanding. The target allows at most 0.5 replayed passes
+       per read, and a bank over its limit in a third of the cycles already
+       costs that much with four-line queues.
+     - major
+     - Not changed beyond DS-1 and DS-3. A read queue of six lines per bank
+       was proposed and is listed in the known issues.
+     - bw_slc_hit_d64 on its listed seed and seeds 1 to 3 in both
+       simulators (Lisburn-HN Verification Plan, results under load).

@@ -16,8 +16,8 @@ Present state
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators on the RTL as
-shipped, except bw_slc_hit_d64 and bw_mem_stream, which miss their targets
-under load and are marked ``known`` (issue 24). The swept seeds that failed before (rand_io_mix_s1001,
+shipped, except bw_mem_stream, which misses its target under load and is
+marked ``known`` (issue 24). The swept seeds that failed before (rand_io_mix_s1001,
 rand_reset_s1001, rand_maint_s12, rand_io_mix_s1009 and rand_io_mix_s1015)
 failed on faults of the reference model, which are fixed (issue 15 and
 Lisburn-HN Verification Plan, seed sweep). The read data that
@@ -460,26 +460,30 @@ each.
        coverage. A directed test that keeps the eviction pool full for 16
        cycles while general requests are retried is needed.
    * - 24
-     - bw_slc_hit misses its target at 64 requests outstanding per
-       requester, and a slice keeps far fewer than 36 memory reads in
-       flight when requesters stream SLC misses
-     - On the RTL of commit 141127c, on seeds 1 to 5 and the listed seeds,
-       bw_slc_hit_d64 measured 2.85 to 2.88 DAT out beats per cycle against
-       3.2, with no RETRY sent, each slice taking 0.71 to 0.72 REQ messages
-       per cycle. bw_slc_hit_d32 passed at 3.34 to 3.47. The cause of the
-       loss without retry is not traced. Section 14 of the interface
-       specification has each requester keep as many requests outstanding
-       as its credits and txn_ids allow, which is the depth of
-       bw_slc_hit_d64, so the target as specified is missed. bw_mem_stream kept 14.1 to 16.1
-       memory reads in flight per slice against 36, at 1.55 to 1.68 beats
-       per cycle in all. Two or three slices of every run stayed in retry
-       for the whole window, sending a RETRY and a CRD_GRANT for nearly
-       every request (item 11), and the others were starved of requests by
-       the requesters' reads held in retry. On the RTL of commit e1ec8a5,
-       which holds a new request for a full class, bw_slc_hit_d64 measured
-       the same figures, and bw_mem_stream left retry in its first cycles
-       and kept 24.6 to 24.8 reads in flight per slice at 2.67 beats per
-       cycle in all, with every slice taking 0.67 REQ messages per cycle.
-       That shortfall does not depend on the requesters' depth and is not
-       traced. Lisburn-HN Verification Plan, throughput under load, gives
-       the figures.
+     - A slice keeps far fewer than 36 memory reads in flight when
+       requesters stream SLC misses
+     - On the RTL of commit 141127c, on seeds 1 to 5 and the listed seed,
+       bw_mem_stream kept 14.1 to 16.1 memory reads in flight per slice
+       against 36, at 1.55 to 1.68 beats per cycle in all. Two or three
+       slices of every run stayed in retry for the whole window, sending a
+       RETRY and a CRD_GRANT for nearly every request (item 11), and the
+       others were starved of requests by the requesters' reads held in
+       retry. On the RTL of commit e1ec8a5, which holds a new request for a
+       full class, bw_mem_stream left retry in its first cycles and kept
+       24.6 to 24.8 reads in flight per slice at 2.67 beats per cycle in
+       all, with every slice taking 0.67 REQ messages per cycle. That
+       shortfall does not depend on the requesters' depth. A streamed miss
+       takes three pipeline passes per line. bw_slc_hit_d64, which missed
+       its target for a different cause, now passes (Lisburn-HN
+       Verification Plan, throughput under load).
+   * - 25
+     - bw_slc_hit_d64 passes with almost no margin, and a rise of a data
+       array bank's space wakes every pass waiting on that bank
+     - bw_slc_hit_d64 measured 3.20 to 3.23 DAT out beats per cycle against
+       3.2 on the RTL of commit 939e19b, in both simulators. Only one read is pushed per rise of a
+       bank's space, so with N passes waiting on a bank each rise costs
+       about N passes for one admitted read. A wake of one waiter per rise
+       (with a wake for a bank whose space stays set while waiters remain)
+       and a deeper read queue per bank were proposed by the design review
+       (Lisburn-HN Design Review, data array space review, DS-2 and DS-4)
+       and are not made.

@@ -1472,6 +1472,27 @@ kept 24.8 to 24.9 and 26.5 to 26.7 reads in flight, so the shortfall is in
 the home, not in the requesters. hold_bound's reads were retried 12 cycles
 after acceptance.
 
+The SLC-hit runs were repeated on the RTL of commit 939e19b, in which the
+data array advertises space per bank and only a read to a bank without
+space is replayed. Each ran with ``make test`` on its listed seed in both
+simulators, and bw_slc_hit_d64 also on seeds 1 to 3 in both, with the
+runner of ``make test`` given a list of those seeds. The two simulators
+gave the same figures on every seed. The figures are given in the
+following table.
+
+==============  ===========  =========================  =====  ======  =====  ========
+Test            Seeds        Figure                     Least  Median  Most   Verdict
+==============  ===========  =========================  =====  ======  =====  ========
+bw_slc_hit      203          DAT out beats per cycle    4.00   4.00    4.00   passes
+bw_slc_hit_d32  216          DAT out beats per cycle    3.97   3.97    3.97   passes
+bw_slc_hit_d64  217, 1-3     DAT out beats per cycle    3.20   3.22    3.23   passes
+==============  ===========  =========================  =====  ======  =====  ========
+
+No run sent a RETRY or a CRD_GRANT. At depth 64 every slice sent 0.80 to
+0.81 beats per cycle. The RTL before the change (commit b312252) measured
+2.86 in the second simulator on seed 217, as before. bw_slc_hit_d64 meets
+its target with almost no margin (Lisburn-HN Known Issues, item 25).
+
 ============
 Cover points
 ============
