@@ -367,6 +367,13 @@ space, a write-back buffer slot, an SF way, a back-invalidation entry or an
 SLC way) is replayed, and the tracker wakes it on the event named in the
 result, never by polling.
 
+A data array read is replayed only when the bank it reads has no space. The
+data array advertises space per bank (``da_pipe_space``, one bit per bank),
+and P4 tests the bit of the pass's bank, which is ``set[1:0]`` of its data
+array request (``PA[7:6]``). A busy bank therefore costs passes only for the
+reads that go to it. The tracker wakes a pass replayed for data array space
+on the freed event of its own line's bank (see Data path).
+
 SF and SLC organization
 -----------------------
 
@@ -513,6 +520,22 @@ read queued behind the masked write is therefore started only after the
 merge has taken the bank's stage register, and it reads the merged beat.
 Every access passes through the stage register, so the order of the macro
 accesses of one bank is that of its slots.
+
+A bank advertises space while its read queue holds at most three lines.
+The bit is formed from the queue's count register and is tested at P4 in
+the cycle the read is issued, and the read is pushed in that cycle, so the
+bit of the next cycle already counts it and a read never meets a full
+queue. The bit must therefore reach P4 without a register, which would
+need a second line of margin. The freed event ``da_trk_space_freed`` is a
+register per bank that is set for one cycle when the bank's space bit
+rises, computed from the queue's next count. A pass replayed for data
+array space wakes only on a rise of its own bank's bit after its P4 cycle.
+A rise while the pass was in the pipeline was already taken by another
+read, as the pass found no space, so it does not send the pass straight
+back. A bank without space always has a read queued, so its space returns
+without help from the tracker. Every rise wakes all the passes waiting on
+that bank, and usually only one of them finds space, so the others are
+replayed again.
 
 A beat for a requester is started only when the output FIFO of six beats
 has room for it and for every requester beat still in the read stages

@@ -16,8 +16,8 @@ Present state
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators on the RTL as
-shipped, except bw_slc_hit_d64 and bw_mem_stream, which miss their targets
-under load and are marked ``known`` (issue 24). The swept seeds that failed before (rand_io_mix_s1001,
+shipped, except bw_mem_stream, which misses its target under load and is
+marked ``known`` (issue 24). The swept seeds that failed before (rand_io_mix_s1001,
 rand_reset_s1001, rand_maint_s12, rand_io_mix_s1009 and rand_io_mix_s1015)
 failed on faults of the reference model, which are fixed (issue 15 and
 Lisburn-HN Verification Plan, seed sweep). The read data that
@@ -467,44 +467,38 @@ each.
        coverage. A directed test that keeps the eviction pool full for 16
        cycles while general requests are retried is needed.
    * - 24
-     - bw_slc_hit misses its target at 64 requests outstanding per
-       requester, and a slice keeps far fewer than 36 memory reads in
-       flight when requesters stream SLC misses. Neither is fixed.
-     - On the RTL of commit 141127c, on seeds 1 to 5 and the listed seeds,
-       bw_slc_hit_d64 measured 2.85 to 2.88 DAT out beats per cycle against
-       3.2, with no RETRY sent, each slice taking 0.71 to 0.72 REQ messages
-       per cycle. bw_slc_hit_d32 passed at 3.34 to 3.47. Section 14 of the
-       interface specification has each requester keep as many requests
-       outstanding as its credits and txn_ids allow, which is the depth of
-       bw_slc_hit_d64, so the target as specified is missed. On that RTL
-       bw_mem_stream kept 14.1 to 16.1 memory reads in flight per slice,
-       with two or three slices in retry for the whole window (item 11). On
-       the RTL of commit e1ec8a5, which holds a new request for a full
-       class, bw_slc_hit_d64 measured the same figures, and bw_mem_stream
-       left retry in its first cycles and kept 24.6 to 24.8 reads in flight
-       per slice at 2.67 beats per cycle in all. Both losses were traced on
-       that RTL by counting in a copy of the testbench (Lisburn-HN
-       Verification Plan, results under load). In both tests the slice
-       pipeline issues a pass in every cycle, and the request stage holds
-       new requests for the lookup backlog in the other cycles, so the one
-       pass per cycle is the resource that saturates. In bw_slc_hit_d64
-       0.28 passes per cycle are SLC-hit reads replayed for data array
-       space. The data array advertises space only while every one of its
-       four banks holds at most two queued lines, and one bank or another
-       was over that limit in 29% of cycles (each bank 6 to 8%), while its
-       DAT out never stalled. A read to any bank therefore replays while a
-       single bank is busy. Space advertised per bank, so that only reads
-       to a full bank replay, was tried on a copy of the RTL (Verilator,
-       listed seeds): bw_slc_hit_d64 rose to 2.98 and bw_slc_hit_d32 to
-       3.84, but 0.26 passes per cycle still replayed and each bank was
-       over its limit in 27% to 40% of cycles, so that change alone does
-       not reach the target. Both the data array and the pipeline's
-       data-array request path are left unchanged. In bw_mem_stream no pass replays, and each line costs three
+     - A slice keeps far fewer than 36 memory reads in flight when
+       requesters stream SLC misses
+     - On the RTL of commit 141127c, on seeds 1 to 5 and the listed seed,
+       bw_mem_stream kept 14.1 to 16.1 memory reads in flight per slice
+       against 36, at 1.55 to 1.68 beats per cycle in all. Two or three
+       slices of every run stayed in retry for the whole window, sending a
+       RETRY and a CRD_GRANT for nearly every request (item 11), and the
+       others were starved of requests by the requesters' reads held in
+       retry. On the RTL of commit e1ec8a5, which holds a new request for a
+       full class, bw_mem_stream left retry in its first cycles and kept
+       24.6 to 24.8 reads in flight per slice at 2.67 beats per cycle in
+       all, with every slice taking 0.67 REQ messages per cycle. That
+       shortfall does not depend on the requesters' depth. It was traced by
+       counting in a copy of the testbench (Lisburn-HN Verification Plan,
+       results under load). No pass replays, and each line costs three
        passes (the read's lookup, its completion pass after the memory data
        and the EVICT's lookup), so a slice takes one line every three cycles
        and keeps 0.33 x 74 cycles, about 24.7 reads, in flight. The 36 reads
        of the target need 0.5 lines per cycle per slice, that is 1.5 passes
        per cycle, or 1.0 with no completion pass for a read from memory, so
        the target cannot be met with one pass per cycle as designed. Best
-       figures: 2.88 beats per cycle (bw_slc_hit_d64) and 24.8 reads in
-       flight (bw_mem_stream).
+       figure: 24.8 reads in flight. bw_slc_hit_d64, which missed
+       its target for a different cause, now passes (Lisburn-HN
+       Verification Plan, throughput under load).
+   * - 25
+     - bw_slc_hit_d64 passes with almost no margin, and a rise of a data
+       array bank's space wakes every pass waiting on that bank
+     - bw_slc_hit_d64 measured 3.20 to 3.23 DAT out beats per cycle against
+       3.2 on the RTL of commit 939e19b, in both simulators. Only one read is pushed per rise of a
+       bank's space, so with N passes waiting on a bank each rise costs
+       about N passes for one admitted read. A wake of one waiter per rise
+       (with a wake for a bank whose space stays set while waiters remain)
+       and a deeper read queue per bank were proposed by the design review
+       (Lisburn-HN Design Review, data array space review, DS-2 and DS-4)
+       and are not made.

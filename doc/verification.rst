@@ -1502,7 +1502,7 @@ chain heads waiting for their lookup and the data array's space. The
 slices gave the same counts within 0.01, and the figures of slice 0 over
 the 2,000 cycles up to cycle 8,000 are given in the following table.
 
-==============  =========  ========  =======  =======  ==========  =======  =======
+==============  =========  ========  =======  =======  ==========  =======  
 Test            REQ taken  REQ held  Read     EVICT    Completion  Replays  No data
                                      lookups  lookups  passes               space
 ==============  =========  ========  =======  =======  ==========  =======  =======
@@ -1530,6 +1530,27 @@ beats per cycle in bw_slc_hit_d64 (seed 217), 3.84 in bw_slc_hit_d32 (seed
 216), 4.00 in bw_slc_hit (seed 203) and 24.65 reads in flight in slice 0 of
 bw_mem_stream (seed 218), with 0.26 passes per cycle still replayed in
 bw_slc_hit_d64.
+=======
+The SLC-hit runs were repeated on the RTL of commit 939e19b, in which the
+data array advertises space per bank and only a read to a bank without
+space is replayed. Each ran with ``make test`` on its listed seed in both
+simulators, and bw_slc_hit_d64 also on seeds 1 to 3 in both, with the
+runner of ``make test`` given a list of those seeds. The two simulators
+gave the same figures on every seed. The figures are given in the
+following table.
+
+==============  ===========  =========================  =====  ======  =====  ========
+Test            Seeds        Figure                     Least  Median  Most   Verdict
+==============  ===========  =========================  =====  ======  =====  ========
+bw_slc_hit      203          DAT out beats per cycle    4.00   4.00    4.00   passes
+bw_slc_hit_d32  216          DAT out beats per cycle    3.97   3.97    3.97   passes
+bw_slc_hit_d64  217, 1-3     DAT out beats per cycle    3.20   3.22    3.23   passes
+==============  ===========  =========================  =====  ======  =====  ========
+
+No run sent a RETRY or a CRD_GRANT. At depth 64 every slice sent 0.80 to
+0.81 beats per cycle. The RTL before the change (commit b312252) measured
+2.86 in the second simulator on seed 217, as before. bw_slc_hit_d64 meets
+its target with almost no margin (Lisburn-HN Known Issues, item 25).
 
 ============
 Cover points
