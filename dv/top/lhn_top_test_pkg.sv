@@ -482,6 +482,7 @@ package lhn_top_test_pkg;
         "io_outstanding_limit":   io_outstanding_limit();
         "reg_maint_status":       reg_maint_status();
         "grant_bound":            grant_bound();
+        "evict_class_retry":      evict_class_retry();
         default: begin
           fail($sformatf("no test named %0s", test));
           $fatal(1, "unknown test");

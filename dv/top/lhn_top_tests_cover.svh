@@ -637,3 +637,160 @@
       foreach (env.rn[p]) env.rn[p].evict_all();
       env.quiesce();
     endtask
+
+    // -------------------------------------------------------------------------
+    // Eviction class in retry
+    // -------------------------------------------------------------------------
+
+    localparam int EvictEntries = 8;
+
+    // Waits until every request of a list has its WR_GO or its RETRY
+    task settle_writes(lhn_rn_op ops[$], string what);
+      bit settled;
+      settled = 1'b0;
+      for (int c = 0; c < 4000 && !settled; c++) begin
+        settled = 1'b1;
+        foreach (ops[i]) if (ops[i].phase != OPH_FINAL && ops[i].phase != OPH_RETRIED) settled = 1'b0;
+        env.wait_cycles(1);
+      end
+      check(settled, $sformatf("%0s were neither answered nor retried within 4,000 cycles", what));
+    endtask
+
+    function int grants_of(int slice, lhn_retry_class_e cls, int first);
+      int count;
+      count = 0;
+      for (int g = first; g < env.grant.grant_cls.size(); g++) begin
+        if (env.grant.grant_slice[g] == slice && env.grant.grant_cls[g] == int'(cls)) count++;
+      end
+      return count;
+    endfunction
+
+    // Writes whose data the ports keep back hold the general entries of one
+    // slice and evictions held the same way hold its eviction entries, so
+    // that the writes and evictions sent next are retried. Freeing one
+    // eviction entry grants the eviction class its own entry. Writes and a
+    // second eviction entry are then freed together, so that both classes
+    // have free entries while grants go out one at a time. Once the retried
+    // writes are granted, the freed general entries go to the retried
+    // evictions while every eviction entry is still held.
+    task evict_class_retry();
+      int         slice;
+      longint     never;
+      lhn_rn_op   writes[$];
+      lhn_rn_op   first_evicts[$];
+      lhn_rn_op   second_evicts[$];
+      lhn_laddr_t evict_lines[2][$];
+      int         write_ports;
+      int         retried_writes;
+      int         first_grant;
+      int         c;
+      bit         ok;
+
+      slice       = 2;
+      write_ports = NUM_REQ_PORTS - EvictEntries;
+      never       = 64'sh4000_0000_0000_0000;
+
+      // Two dirty lines of the slice in each of ports 8 to 15
+      for (int p = write_ports; p < NUM_REQ_PORTS; p++) begin
+        for (int k = 0; k < 2; k++) begin
+          lhn_laddr_t line;
+          line = lhn_make_line(slice, 14'h0200 + 14'(p * 2 + k), 28'h0C10);
+          do_op(p, OP_RD_UNIQUE, line);
+          store(p, line);
+          evict_lines[k].push_back(line);
+        end
+      end
+      foreach (env.rn[p]) env.rn[p].dati_hold_until = never;
+      first_grant = int'(env.grant.grants);
+
+      // General entries full, the rest of the writes retried
+      for (int i = 0; i < write_ports * 10; i++) begin
+        lhn_rn_op o;
+        o = env.rn[i % write_ports].issue_write(lhn_make_line(slice, 14'h0100 + 14'(i), 28'h0C00), 1'b1, rng.line(), '1);
+        if (o == null) begin
+          fail($sformatf("write %0d could not be issued", i));
+          return;
+        end
+        writes.push_back(o);
+      end
+      settle_writes(writes, "the writes");
+      env.wait_cycles(20);
+      retried_writes = 0;
+      foreach (writes[i]) begin
+        if (writes[i].phase == OPH_RETRIED) begin
+          retried_writes++;
+          check(writes[i] inside {env.rn[i % write_ports].retry_q[slice][int'(CLASS_GENERAL)]},
+                $sformatf("%0s was not retried in class GENERAL of slice %0d", writes[i].str(), slice));
+        end
+      end
+      check(retried_writes == writes.size() - GeneralEntries,
+            $sformatf("%0d of %0d writes retried, expected %0d with %0d general entries", retried_writes,
+                      writes.size(), writes.size() - GeneralEntries, GeneralEntries));
+
+      // Eviction entries full, then eight more evictions retried
+      for (int p = write_ports; p < NUM_REQ_PORTS; p++) first_evicts.push_back(env.rn[p].evict(evict_lines[0][p-write_ports]));
+      settle_writes(first_evicts, "the first evictions");
+      env.wait_cycles(20);
+      foreach (first_evicts[i]) begin
+        check(first_evicts[i].phase == OPH_FINAL && first_evicts[i].retries == 0,
+              $sformatf("%0s was not given an eviction entry", first_evicts[i].str()));
+      end
+      for (int p = write_ports; p < NUM_REQ_PORTS; p++) second_evicts.push_back(env.rn[p].evict(evict_lines[1][p-write_ports]));
+      settle_writes(second_evicts, "the second evictions");
+      env.wait_cycles(20);
+      foreach (second_evicts[i]) begin
+        check(second_evicts[i].phase == OPH_RETRIED &&
+              second_evicts[i] inside {env.rn[write_ports+i].retry_q[slice][int'(CLASS_EVICT)]},
+              $sformatf("%0s was not retried in class EVICT of slice %0d", second_evicts[i].str(), slice));
+      end
+      check(int'(env.grant.grants) == first_grant, "a credit grant arrived while every entry was held");
+      $display("evict_class_retry: %0d writes retried, %0d evictions held, %0d retried", retried_writes,
+               first_evicts.size(), second_evicts.size());
+
+      // One eviction entry freed
+      grant_release('{write_ports}, '{first_evicts[0]}, never, ok);
+      for (c = 0; c < 2000 && !(first_evicts[0].done && int'(env.grant.grants) > first_grant); c++) env.wait_cycles(1);
+      env.wait_cycles(50);
+      check(first_evicts[0].done, "the released eviction did not complete");
+      check(grants_of(slice, CLASS_EVICT, first_grant) == 1 && int'(env.grant.grants) == first_grant + 1,
+            $sformatf("%0d credit grants of class EVICT, %0d in all, after one eviction entry was freed, expected 1",
+                      grants_of(slice, CLASS_EVICT, first_grant), int'(env.grant.grants) - first_grant));
+
+      // Writes and a second eviction entry freed in one cycle
+      for (int p = 0; p < write_ports; p++) env.rn[p].dati_hold_until = 0;
+      grant_release('{write_ports + 1}, '{first_evicts[1]}, never, ok);
+
+      // The retried writes granted, then the retried evictions granted
+      // general entries, while six evictions keep their eviction entries
+      for (c = 0; c < 4000; c++) begin
+        bit all_final;
+        all_final = 1'b1;
+        foreach (second_evicts[i]) if (second_evicts[i].phase != OPH_FINAL) all_final = 1'b0;
+        if (all_final) break;
+        env.wait_cycles(1);
+      end
+      check(c < 4000, "the retried evictions did not all have their WR_GO within 4,000 cycles");
+      for (int i = 2; i < first_evicts.size(); i++) begin
+        check(!first_evicts[i].done, $sformatf("%0s completed with its data held", first_evicts[i].str()));
+      end
+      check(grants_of(slice, CLASS_GENERAL, first_grant) == retried_writes,
+            $sformatf("%0d credit grants of class GENERAL for %0d retried writes",
+                      grants_of(slice, CLASS_GENERAL, first_grant), retried_writes));
+      check(grants_of(slice, CLASS_EVICT, first_grant) == second_evicts.size(),
+            $sformatf("%0d credit grants of class EVICT for %0d retried evictions",
+                      grants_of(slice, CLASS_EVICT, first_grant), second_evicts.size()));
+
+      // Everything completes
+      foreach (env.rn[p]) env.rn[p].dati_hold_until = 0;
+      foreach (writes[i]) env.wait_op(writes[i]);
+      foreach (first_evicts[i]) env.wait_op(first_evicts[i]);
+      foreach (second_evicts[i]) env.wait_op(second_evicts[i]);
+      foreach (writes[i]) check(writes[i].retries <= 1, $sformatf("%0s retried %0d times", writes[i].str(), writes[i].retries));
+      foreach (second_evicts[i]) begin
+        check(second_evicts[i].retries == 1, $sformatf("%0s retried %0d times", second_evicts[i].str(),
+                                                        second_evicts[i].retries));
+      end
+      $display("evict_class_retry: %0d credit grants of class GENERAL, %0d of class EVICT",
+               grants_of(slice, CLASS_GENERAL, first_grant), grants_of(slice, CLASS_EVICT, first_grant));
+      env.quiesce();
+    endtask
