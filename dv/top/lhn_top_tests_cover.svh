@@ -668,11 +668,11 @@
     // Writes whose data the ports keep back hold the general entries of one
     // slice and evictions held the same way hold its eviction entries, so
     // that the writes and evictions sent next are retried. Freeing one
-    // eviction entry grants the eviction class its own entry. Writes and a
-    // second eviction entry are then freed together, so that both classes
-    // have free entries while grants go out one at a time. Once the retried
-    // writes are granted, the freed general entries go to the retried
-    // evictions while every eviction entry is still held.
+    // eviction entry grants the eviction class its own entry. The writes
+    // and three more eviction entries are freed next in one cycle, so that
+    // both classes have free entries at once. Once the retried writes are
+    // granted, the freed general entries go to the retried evictions while
+    // every eviction entry is held again.
     task evict_class_retry();
       int         slice;
       longint     never;
@@ -756,12 +756,16 @@
             $sformatf("%0d credit grants of class EVICT, %0d in all, after one eviction entry was freed, expected 1",
                       grants_of(slice, CLASS_EVICT, first_grant), int'(env.grant.grants) - first_grant));
 
-      // Writes and a second eviction entry freed in one cycle
+      // Writes and three more eviction entries freed in one cycle
       for (int p = 0; p < write_ports; p++) env.rn[p].dati_hold_until = 0;
-      grant_release('{write_ports + 1}, '{first_evicts[1]}, never, ok);
+      grant_release('{write_ports + 1, write_ports + 2, write_ports + 3},
+                    '{first_evicts[1], first_evicts[2], first_evicts[3]}, never, ok);
+      for (c = 0; c < 2000 && grants_of(slice, CLASS_EVICT, first_grant) < 4; c++) env.wait_cycles(1);
+      check(grants_of(slice, CLASS_GENERAL, first_grant) < retried_writes,
+            "the freed eviction entries were granted only after every retried write");
 
       // The retried writes granted, then the retried evictions granted
-      // general entries, while six evictions keep their eviction entries
+      // general entries, while four evictions keep their eviction entries
       for (c = 0; c < 4000; c++) begin
         bit all_final;
         all_final = 1'b1;
@@ -770,7 +774,7 @@
         env.wait_cycles(1);
       end
       check(c < 4000, "the retried evictions did not all have their WR_GO within 4,000 cycles");
-      for (int i = 2; i < first_evicts.size(); i++) begin
+      for (int i = 4; i < first_evicts.size(); i++) begin
         check(!first_evicts[i].done, $sformatf("%0s completed with its data held", first_evicts[i].str()));
       end
       check(grants_of(slice, CLASS_GENERAL, first_grant) == retried_writes,
