@@ -441,24 +441,34 @@ each.
        limit is not admission. At 32 reads outstanding the same copy
        measured 3.41. The cause has not been traced.
    * - 23
-     - The cover points c_grant_evict and c_grant_both_classes_ready are no
-       longer reached by the tests that reached them, and
-       c_retry_evict, c_crd_grant_evict and c_grant_evict_general_entry
-       only by rst_mid_traffic
+     - The cover point c_grant_both_classes_ready is not reached, and
+       c_retry_evict, c_crd_grant_evict, c_grant_evict and
+       c_grant_evict_general_entry are reached only by evict_class_retry and
+       rst_mid_traffic
      - A new eviction now waits in the request stage for an eviction
        entry or a general entry instead of being retried, and eviction
        entries free every few cycles, so the eviction class rarely enters
-       retry. On the RTL before the hold (commit 141127c), rand_slow_writes,
-       rand_tracker_full and dr2_fair_background reached every retry and
-       grant cover point of the eviction class. On the RTL of commit ef75726,
-       Verilator coverage runs of rand_tracker_full, dr2_fair_background,
-       rand_slow_writes, fair_one_line, fair_one_line_atomic, bw_slc_hit,
-       smoke_read, rst_mid_traffic and mem_reads_general_pool reached
-       c_retry_evict, c_crd_grant_evict and c_grant_evict_general_entry
-       twice each, in rst_mid_traffic, and never reached c_grant_evict or
-       c_grant_both_classes_ready. The whole suite has not been run for
-       coverage. A directed test that keeps the eviction pool full for 16
-       cycles while general requests are retried is needed.
+       retry. On the RTL of commit ef75726, Verilator coverage runs of
+       rand_tracker_full, dr2_fair_background, rand_slow_writes,
+       fair_one_line, fair_one_line_atomic, bw_slc_hit, smoke_read,
+       rst_mid_traffic and mem_reads_general_pool reached c_retry_evict,
+       c_crd_grant_evict and c_grant_evict_general_entry twice each, in
+       rst_mid_traffic, and never reached c_grant_evict or
+       c_grant_both_classes_ready. The Verilator coverage run of
+       evict_class_retry (seed 220) on the RTL of commit 6e48b2c counted
+       c_retry_evict 8, c_crd_grant_evict 8, c_grant_evict 4,
+       c_grant_evict_general_entry 4 and c_grant_both_classes_ready 0. In
+       that test the three eviction entries and the 50 general entries
+       whose data is sent in one cycle bring three grants of class EVICT
+       and then 30 of class GENERAL, and no cycle had both classes ready.
+       In copies of the test (the second simulator) whose eviction data
+       followed the writes' data by 8 or 40 cycles, the next grant of class
+       EVICT came only after the grants of class GENERAL. With 40 cycles the
+       COMP of the eviction reached its port at cycle 2395 and that grant
+       came at cycle 2474, after 27 grants of class GENERAL. The ports do not show when an entry becomes free, so it is
+       not known whether the grant bound of the Interface Specification
+       (Retry and credit grants) is missed there. The cause has not been
+       traced. The whole suite has not been run for coverage.
    * - 24
      - bw_slc_hit misses its target at 64 requests outstanding per
        requester, and a slice keeps far fewer than 36 memory reads in

@@ -432,6 +432,23 @@ fails when the case did not occur.
        cycles. At least 50 memory reads (the general entries) must be
        outstanding at once on the slice.
      - passes
+   * - evict_class_retry
+     - Full-line writes from ports 0 to 7, whose data the ports keep back,
+       hold the 50 general entries of slice 2 and 30 more are retried in
+       class GENERAL. WB_DIRTY evictions from ports 8 to 15, held the same
+       way, take the eight eviction entries, and eight more are retried in
+       class EVICT. One eviction entry is then freed and must bring exactly
+       one CRD_GRANT of class EVICT. The writes and three more eviction
+       entries are freed in one cycle, and the three grants of class EVICT
+       must arrive before the last one of class GENERAL. Every retried
+       eviction must have its WR_GO while the four evictions still held keep
+       their eviction entries, so the last ones are granted general entries.
+       Every request completes with one retry at most, and the grants per
+       class must equal the retries. The test is aimed at the cover points
+       c_retry_evict, c_crd_grant_evict, c_grant_evict,
+       c_grant_evict_general_entry and c_grant_both_classes_ready, and
+       reaches all but the last (Lisburn-HN Known Issues, item 23).
+     - passes
    * - clean_not_held
      - A requester drops an E line silently, against obligation 7, and a
        CLEAN of the line (row C3) is answered I without data. The dirty SLC
