@@ -461,9 +461,10 @@ each.
        that test the three eviction entries and the 50 general entries
        whose data is sent in one cycle bring three grants of class EVICT
        and then 30 of class GENERAL, and no cycle had both classes ready.
-       In copies of the test (the second simulator) whose eviction data
-       followed the writes' data by 8 or 40 cycles, the next grant of class
-       EVICT came only after the grants of class GENERAL. With 40 cycles the
+       In copies of the test whose eviction data followed the writes' data
+       by 4 cycles (Verilator) or by 8 or 40 cycles (the second simulator),
+       the next grant of class EVICT came only after the grants of class
+       GENERAL. With 40 cycles the
        COMP of the eviction reached its port at cycle 2395 and that grant
        came at cycle 2474, after 27 grants of class GENERAL. The ports do not show when an entry becomes free, so it is
        not known whether the grant bound of the Interface Specification
