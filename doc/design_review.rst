@@ -222,7 +222,18 @@ the following table, with the state of the RTL.
        ERROR.
      - sr4_mem_err_read (top level): passes in both simulators.
 
-==========
+=================
+Data array review
+=================
+
+The change that gives each bank of the SLC data array its own stage and read
+data registers, with the direct start of a read in an idle bank, was reviewed
+in the architecture before the RTL. The review worked a masked write behind a
+read of the same way, a victim read and the fill of the same way in one bank,
+one bank stalled while the others run, the write slot at the new stage, a
+reset in mid-read and a double-bit error on a read in the stages. Those cases
+were found sound. The faults it showed are given in the following table.
+
 .. list-table::
    :header-rows: 1
    :widths: 7 33 9 31 20
@@ -273,17 +284,6 @@ the following table, with the state of the RTL.
        S+5.
      - None needed
 
-Data array review
-=================
-
-The change that gives each bank of the SLC data array its own stage and read
-data registers, with the direct start of a read in an idle bank, was reviewed
-in the architecture before the RTL. The review worked a masked write behind a
-read of the same way, a victim read and the fill of the same way in one bank,
-one bank stalled while the others run, the write slot at the new stage, a
-reset in mid-read and a double-bit error on a read in the stages. Those cases
-were found sound. The faults it showed are given in the following table.
-=======
 ================
 Admission review
 ================
