@@ -771,7 +771,7 @@ Step                                                                 Cycles
 Port ingress and fabric REQ                                          4
 Tracker CAM and allocation                                           2
 Pipeline issue, SF and tag read, ECC, compare, decision              4
-Data array direct start and bank stage register                     1
+Data array direct start and bank stage register                      1
 Data array macro read                                                1
 Data array read data register                                        1
 Data array correction into the output FIFO                           1

@@ -1519,7 +1519,7 @@ chain heads waiting for their lookup and the data array's space. The
 slices gave the same counts within 0.01, and the figures of slice 0 over
 the 2,000 cycles up to cycle 8,000 are given in the following table.
 
-==============  =========  ========  =======  =======  ==========  =======  
+==============  =========  ========  =======  =======  ==========  =======  =======
 Test            REQ taken  REQ held  Read     EVICT    Completion  Replays  No data
                                      lookups  lookups  passes               space
 ==============  =========  ========  =======  =======  ==========  =======  =======
