@@ -306,14 +306,17 @@ The retry FIFO and a held newcomer share the freed entries of a class in
 turn. A turn flag per class is set by each grant of the class and cleared
 when a newcomer of the class is accepted. A newcomer that has been held for
 at least one cycle claims its class when the class's turn flag is set, it
-is not held for the lookup backlog, and no back-invalidation, deferred
-resend or maintenance entry takes the link CAM in that cycle. The grant
-stage does not grant a claimed class, so a free entry of the class goes to
-the newcomer in that cycle, and a claim never leaves an entry unused. A
-held general newcomer also keeps free general entries from the eviction
-FIFO. Resends are never held, but they queue behind a held newcomer in the
-fabric. The third condition above ends a hold that only a queued resend
-could end.
+is not held for the lookup backlog, the line buckets show no retried
+request of its class that can be for its line, and no back-invalidation,
+deferred resend or maintenance entry takes the link CAM in that cycle. A
+newcomer held for the backlog can find its line's bucket set when the
+backlog clears, and it is then retried in that cycle, so it makes no claim.
+The grant stage does not grant a claimed class, so a free entry of the
+class goes to the newcomer in that cycle, and a claim never leaves an entry
+unused. A held general newcomer also keeps free general entries from the
+eviction FIFO. Resends are never held, but they queue behind a held
+newcomer in the fabric. The third condition above ends a hold that only a
+queued resend could end.
 
 A class therefore enters retry when no entry of its pool frees for 16
 cycles, when a newcomer's line can have a retried request waiting, or when

@@ -291,9 +291,9 @@ Admission review
 The admission rule that holds a new request for a full class, rather than
 retrying it at once, was reviewed before its RTL by a reviewer who had not
 worked on the tracker. The reviewer worked cases through the specification
-and the architecture and reported each fault with a failing case. The
-findings, the fixes made before the RTL and the checks that cover them are
-given in the following table.
+and the architecture and reported each fault with a failing case. AR-5
+was found later by a random test on the RTL. The findings, the fixes and
+the checks that cover them are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -379,6 +379,17 @@ given in the following table.
        stall flag is replaced by the 16-cycle idle condition, stated the
        same way in both documents.
      - None needed
+   * - AR-5
+     - A newcomer held for the lookup backlog while a retried request of
+       its class could be for its line claimed its class in the cycle the
+       backlog cleared. The line check retried it in that cycle, so the
+       claim kept a free entry from the grant and left it unused
+       (rand_same_set, seed 105, slice 2).
+     - major
+     - A newcomer claims its class only while the line buckets show no
+       retried request of its class that can be for its line.
+     - rand_same_set fails a_claim_taken on the RTL before the fix and
+       passes with it in both simulators.
 
 =======================
 Data array space review

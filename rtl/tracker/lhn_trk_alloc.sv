@@ -405,9 +405,11 @@ module lhn_trk_alloc
   // CAM, so a free entry of the class is always taken by the newcomer
   assign link_free = !binv_valid_q && !defer_valid_q && !(maint_trk_req_valid && (|free_maint));
 
+  // A newcomer held for the backlog can find its line busy when the backlog
+  // clears. It is retried in that cycle, so it must not claim the entry.
   always_comb begin
     hold_claim = '0;
-    if (a1_valid && held_q && !backlog_full_q && link_free) begin
+    if (a1_valid && held_q && !backlog_full_q && !a1_line_busy && link_free) begin
       hold_claim[a1_class] = turn_q[a1_class];
     end
   end
