@@ -471,12 +471,28 @@ each.
        In copies of the test whose eviction data followed the writes' data
        by 4 cycles (Verilator) or by 8 or 40 cycles (the second simulator),
        the next grant of class EVICT came only after the grants of class
-       GENERAL. With 40 cycles the
-       COMP of the eviction reached its port at cycle 2395 and that grant
-       came at cycle 2474, after 27 grants of class GENERAL. The ports do not show when an entry becomes free, so it is
-       not known whether the grant bound of the Interface Specification
-       (Retry and credit grants) is missed there. The cause has not been
-       traced. The whole suite has not been run for coverage.
+       GENERAL. With 40 cycles the COMP of the eviction reached its port at
+       cycle 2395 and that grant came at cycle 2474, after 27 grants of
+       class GENERAL. On the RTL of commit 40c053c, copies of the test with
+       the eviction data 1, 2, 3, 4, 6 and 40 cycles after the writes' data
+       were run in Verilator with the phases of slice 2's eviction entries
+       and the grant conditions printed each cycle. In every copy all eight
+       eviction entries stayed in their work phase from the release until
+       after the last grant of class GENERAL, so no eviction entry was
+       free, and the general entries were closed to the class while the
+       general FIFO held requests. The class could not be granted in those
+       cycles, no cycle was lost to a claim or a resend, and the grant
+       checker's bound of three held. The grant bound of the Interface
+       Specification (Retry and credit grants) is therefore met. Why the
+       eviction data reaches its entry only after the writes' data when it
+       is sent even one cycle later has not been traced. In the test as
+       listed, the entries free one at a time, three cycles apart, and each
+       is granted in the cycle it frees, so both classes can never be
+       granted in one cycle there. Two entries of different pools freeing
+       in one cycle, or entries freed while CRD_GRANT is blocked by RSP
+       out, could reach c_grant_both_classes_ready. Neither has a test, and
+       the point has not been shown unreachable. The whole suite has not
+       been run for coverage.
    * - 24
      - A slice keeps far fewer than 36 memory reads in flight when
        requesters stream SLC misses
