@@ -487,12 +487,18 @@ each.
        eviction data reaches its entry only after the writes' data when it
        is sent even one cycle later has not been traced. In the test as
        listed, the entries free one at a time, three cycles apart, and each
-       is granted in the cycle it frees, so both classes can never be
-       granted in one cycle there. Two entries of different pools freeing
-       in one cycle, or entries freed while CRD_GRANT is blocked by RSP
-       out, could reach c_grant_both_classes_ready. Neither has a test, and
-       the point has not been shown unreachable. The whole suite has not
-       been run for coverage.
+       is granted in the cycle it frees, so both classes are never ready in
+       one cycle there. A copy of the test that also held RSP out low at
+       every port for 40 cycles from the release, so that CRD_GRANT could
+       not leave while entries freed, was run for coverage in Verilator on
+       the RTL of commit 40c053c and passed, but counted
+       c_grant_both_classes_ready 0 (c_retry_evict 8, c_crd_grant_evict 6,
+       c_grant_evict 4, c_grant_evict_general_entry 4). Two entries of
+       different pools freeing in one cycle, for example a general entry
+       freed by a lookup pass in the cycle in which an eviction entry frees
+       on its data, could still reach the point. It has no test, and the
+       point has not been shown unreachable. The whole suite has not been
+       run for coverage.
    * - 24
      - A slice keeps far fewer than 36 memory reads in flight when
        requesters stream SLC misses
