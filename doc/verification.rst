@@ -1538,7 +1538,7 @@ while each of its four banks holds at most two queued lines. Each bank was
 over that limit in 6% to 8% of cycles, and the array's DAT out never
 stalled. In bw_mem_stream each line takes three passes, the read's lookup
 and completion pass and the EVICT's lookup (Lisburn-HN Known Issues, item
-20). A replay for data array space that waited for a read to leave the array
+24). A replay for data array space that waited for a read to leave the array
 after its result, instead of returning to the lookup at once, was tried on a
 copy of the RTL and gave 2.89 beats per cycle on seed 217, within the spread
 of the table above, so it was not kept. Space advertised per bank,
