@@ -28,8 +28,8 @@ lint``, ``make elab``, ``make formal`` and ``make mutants``, and ``make
 synth`` meets the clock on the full top (issue 1). ``make pnr`` closes on each of the eleven units, each on the RTL
 named in its row of the layout table (Lisburn-HN Physical Design, layout
 results). The tracker's RTL has changed since its layout, by the hold of new
-requests in its request stage and the entry index taken as an input, and it
-was not laid out again. The other
+requests in its request stage and the entry index taken as an input, and the
+SLC data array's by its space flags per bank. Neither was laid out again. The other
 items are unmet targets, steps of the release flow that have not been run
 or have not closed, and weaknesses found by reasoning or by the checks.
 
@@ -259,37 +259,6 @@ each.
      - lat_forward meets its 8-cycle limit with no margin
      - The registered fabric outputs added one cycle. It measured 8 cycles
        port to port.
-   * - 11
-     - A slice whose tracker enters retry can stay in retry at about 0.4
-       DAT out beats per cycle
-     - In retry every request of the class costs a RETRY, a CRD_GRANT and
-       a resend, so the slice's RSP out carries about five messages and its
-       REQ in four per line read and evicted. The class left retry only
-       when its new requests left a gap long enough for the retry FIFO to
-       drain, and with 16 requesters keeping up to 64 reads outstanding it
-       never did. The request stage now holds a new request that finds its
-       class full, for up to 64 cycles, instead of retrying it, and a held
-       request shares the freed entries with the retry FIFO in turn
-       (Lisburn-HN Interface Specification, section 6.2). A class then
-       enters retry only when none of its entries has been free for 16
-       cycles, and a held request keeps every new request behind it from
-       being retried, so the FIFO empties. On the RTL of commit 41e1ac9
-       bw_slc_hit (16 reads outstanding, seed 203, ``make test
-       TESTS=bw_slc_hit``) measured 4.00 beats per cycle with no RETRY in
-       both simulators. A copy of the testbench whose bw_slc_hit
-       requesters keep 32 or 64 reads outstanding measured 3.41 and 2.88
-       beats per cycle in Verilator, with no RETRY and no CRD_GRANT in
-       either window. The shortfall at 64 is not retry (issue 22).
-       rand_tracker_full, whose memory answers after 120 to 200
-       cycles, retried 1,492 of its 4,386 requests, against 2,891 of 4,531
-       before the change, because its classes go more than 16 cycles
-       without a free entry. On the RTL of commit 141127c bw_mem_stream,
-       which fills the tracker with memory reads, kept two or three slices
-       in retry for its whole window (item 24). On the RTL of commit
-       e1ec8a5 it sent RETRY only in its first cycles. The losses of
-       bw_slc_hit_d64 and bw_mem_stream on that RTL come from the
-       pipeline's pass rate and not from retry (item 24). The item stays
-       open until the throughput tests pass at every depth.
    * - 12
      - Some design review cases are seen at the ports only in part, and
        c_clean_not_held needs a requester that breaks obligation 7
@@ -316,16 +285,22 @@ each.
        about 20, lhn_pipe_ways2 reached the limit and the target failed,
        and at 36 to 48 lhn_msg_cores took 976 s. No model was cut down.
    * - 14
-     - The seed sweep ran on the RTL of earlier commits, not on the RTL as
-       shipped
+     - The full seed sweep has not been run on the RTL as shipped
      - ``make sweep`` ran every random scenario on 20 seeds in Verilator and
-       5 in the second simulator at 20,000 cycles per run, on the RTL of
-       commits 2649ddb, 6ceead5 and 6c78026 (Lisburn-HN Verification Plan,
-       seed sweep). The RTL as shipped changes the built logic in one place
-       since: the memory masters take the initialization flag of all slices,
-       two cycles later than their own slice's. Its two other changes keep
-       the widths of the shipped sizes. The sweep was not run again on it,
-       and the top-level tests of ``make test`` are the runs made on it.
+       5 in the second simulator at 20,000 cycles per run on the RTL of
+       commits 2649ddb, 6ceead5 and 6c78026, and rand_io_mix again on that
+       count of seeds on the RTL of commit f48aacd (Lisburn-HN Verification
+       Plan, seed sweep). The RTL as shipped adds the bank stage of the SLC
+       data array, the hold of new requests in the tracker's request stage
+       and data array space per bank. On the RTL of commit ec80a1c, which
+       has all but the last claim fix, ``make sweep SEEDS=2 SIM=verilator``
+       ran every random scenario on seeds 1000 and 1001 and passed 22 of 24
+       runs. rand_same_set failed on both seeds on the request stage's
+       assertion that a claim never leaves a free entry unused, the fault
+       found by rand_same_set's listed seed and fixed in commit 40c053c
+       (Lisburn-HN Design Review, AR-5). On the RTL as shipped both seeds
+       of rand_same_set pass. The sweep of 20 and 5 seeds was not run on
+       the RTL as shipped.
    * - 15
      - The reference model keeps one order of a line's waiting evictions
        where the outcomes seen cannot tell them apart
@@ -436,17 +411,6 @@ each.
        another line can refill the FIFO as fast as the grants drain it.
        Entering that state needs a class with no entry free for 16 cycles
        under load. Found by reasoning and not run.
-   * - 22
-     - With 64 reads outstanding per requester the random SLC-hit reads of
-       bw_slc_hit reach 2.88 DAT out beats per cycle against the
-       specification's 3.2
-     - Measured in a copy of the testbench whose bw_slc_hit requesters keep
-       64 reads outstanding over 72 lines each (seed 203, Verilator), on
-       the RTL of commit 41e1ac9. The window saw no RETRY and no CRD_GRANT.
-       The RTL before the hold (commit 141127c) measured 2.88 as well, and
-       a copy with the lookup-backlog hold removed measured 2.87, so the
-       limit is not admission. At 32 reads outstanding the same copy
-       measured 3.41. The cause has not been traced.
    * - 23
      - The cover point c_grant_both_classes_ready is not reached, and
        c_retry_evict, c_crd_grant_evict, c_grant_evict and
