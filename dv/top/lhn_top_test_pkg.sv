@@ -2709,13 +2709,18 @@ package lhn_top_test_pkg;
 
     // Dirty fills of a line's SLC set until the victim write of the line
     // logs the class
+    // The class's counter, not its status bit, shows that this line was
+    // written, because the status bit may still hold an earlier event
     task push_to_memory(lhn_laddr_t line, int cls, int salt);
-      bit [31:0] status;
+      bit [31:0] before;
+      bit [31:0] count;
+      read_reg(err_count(cls), before);
       for (int round = 0; round < 3; round++) begin
         fill_slc_set_parallel(line, round + 3 * salt);
         env.quiesce();
-        read_reg(REG_ERR_STATUS, status);
-        if (status[cls]) return;
+        await_log();
+        read_reg(err_count(cls), count);
+        if (count != before) return;
       end
     endtask
 
