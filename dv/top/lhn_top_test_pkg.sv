@@ -2708,9 +2708,8 @@ package lhn_top_test_pkg;
     endtask
 
     // Dirty fills of a line's SLC set until the victim write of the line
-    // logs the class
-    // The class's counter, not its status bit, shows that this line was
-    // written, because the status bit may still hold an earlier event
+    // logs the class. The class's counter shows it, because the status bit
+    // may still hold an earlier event.
     task push_to_memory(lhn_laddr_t line, int cls, int salt);
       bit [31:0] start_count;
       bit [31:0] count;
