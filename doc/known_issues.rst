@@ -497,7 +497,14 @@ each.
        different pools freeing in one cycle, for example a general entry
        freed by a lookup pass in the cycle in which an eviction entry frees
        on its data, could still reach the point. It has no test, and the
-       point has not been shown unreachable. The whole suite has not been
+       point has not been shown unreachable. The test
+       evict_general_same_cycle (seed 221) sends one held write's data and
+       one held eviction's data per round, with offsets of -8 to +8 cycles,
+       while both classes have retried requests waiting. Its Verilator
+       coverage run passed and counted c_grant_both_classes_ready 0
+       (c_retry_evict 24, c_grant_evict 24). Why no offset in that range
+       makes both classes ready in one cycle has not been traced. The
+       whole suite has not been
        run for coverage.
    * - 24
      - A slice keeps far fewer than 36 memory reads in flight when

@@ -449,6 +449,19 @@ fails when the case did not occur.
        c_grant_evict_general_entry and c_grant_both_classes_ready, and
        reaches all but the last (Lisburn-HN Known Issues, item 23).
      - passes
+   * - evict_general_same_cycle
+     - Full-line writes from ports 0 to 7 hold the 50 general entries of
+       slice 2 with their data kept back, and 30 more are retried in class
+       GENERAL. WB_DIRTY evictions from ports 8 to 15, held the same way,
+       take the eight eviction entries, and 24 more are retried in class
+       EVICT. In each of 17 rounds one held write's data and one held
+       eviction's data are sent with an offset of -8 to +8 cycles, and the
+       round must bring one CRD_GRANT of each class and complete both
+       requests. Then every request completes with one retry at most, the
+       grants per class must equal the retries, and every line is read
+       back. The test is aimed at c_grant_both_classes_ready and does not
+       reach it (Lisburn-HN Known Issues, item 23).
+     - passes
    * - clean_not_held
      - A requester drops an E line silently, against obligation 7, and a
        CLEAN of the line (row C3) is answered I without data. The dirty SLC

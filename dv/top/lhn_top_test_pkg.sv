@@ -483,6 +483,7 @@ package lhn_top_test_pkg;
         "reg_maint_status":       reg_maint_status();
         "grant_bound":            grant_bound();
         "evict_class_retry":      evict_class_retry();
+        "evict_general_same_cycle": evict_general_same_cycle();
         default: begin
           fail($sformatf("no test named %0s", test));
           $fatal(1, "unknown test");

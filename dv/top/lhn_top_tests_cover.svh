@@ -798,3 +798,167 @@
                grants_of(slice, CLASS_GENERAL, first_grant), grants_of(slice, CLASS_EVICT, first_grant));
       env.quiesce();
     endtask
+
+    // Sends one held line of data from a port at a given cycle, then holds
+    // the port again
+    task release_line_at(int port, longint at, longint never);
+      longint beats;
+      beats = env.rn[port].beats_out;
+      env.rn[port].dati_hold_until = at;
+      for (int c = 0; c < 400 && env.rn[port].beats_out < beats + longint'(BEATS_PER_LINE); c++) env.wait_cycles(1);
+      env.rn[port].dati_hold_until = never;
+      check(env.rn[port].beats_out == beats + longint'(BEATS_PER_LINE),
+            $sformatf("port %0d sent %0d data beats, expected 2", port, env.rn[port].beats_out - beats));
+    endtask
+
+    // Writes hold the general entries of one slice and WB_DIRTY evictions
+    // its eviction entries, with their data kept back, and more of both are
+    // retried. Each round sends one held write's data and one held
+    // eviction's data with an offset from -8 to +8 cycles, so that one
+    // general entry and one eviction entry free in the same cycle for one
+    // offset while both classes have retried requests waiting. Each round
+    // must bring one CRD_GRANT of each class.
+    task evict_general_same_cycle();
+      int         slice;
+      longint     never;
+      lhn_rn_op   writes[$];
+      lhn_rn_op   evicts[$];
+      lhn_line_t  evict_data[$];
+      lhn_laddr_t evict_lines[$];
+      int         write_ports;
+      int         retried_writes;
+      int         retried_evicts;
+      int         first_grant;
+      int         round;
+      int         c;
+
+      slice       = 2;
+      write_ports = NUM_REQ_PORTS - EvictEntries;
+      never       = 64'sh4000_0000_0000_0000;
+
+      // Four dirty lines of the slice in each of ports 8 to 15
+      for (int k = 0; k < 4; k++) begin
+        for (int p = write_ports; p < NUM_REQ_PORTS; p++) begin
+          lhn_laddr_t line;
+          line = lhn_make_line(slice, 14'h0300 + 14'(p * 4 + k), 28'h0C20);
+          do_op(p, OP_RD_UNIQUE, line);
+          store(p, line);
+          evict_lines.push_back(line);
+        end
+      end
+      foreach (env.rn[p]) env.rn[p].dati_hold_until = never;
+      first_grant = int'(env.grant.grants);
+
+      // General entries full, the rest of the writes retried
+      for (int i = 0; i < write_ports * 10; i++) begin
+        lhn_rn_op o;
+        o = env.rn[i % write_ports].issue_write(lhn_make_line(slice, 14'h0100 + 14'(i), 28'h0C01), 1'b1, rng.line(), '1);
+        if (o == null) begin
+          fail($sformatf("write %0d could not be issued", i));
+          return;
+        end
+        writes.push_back(o);
+      end
+      settle_writes(writes, "the writes");
+      env.wait_cycles(20);
+      retried_writes = 0;
+      foreach (writes[i]) if (writes[i].phase == OPH_RETRIED) retried_writes++;
+      check(retried_writes == writes.size() - GeneralEntries,
+            $sformatf("%0d of %0d writes retried, expected %0d with %0d general entries", retried_writes,
+                      writes.size(), writes.size() - GeneralEntries, GeneralEntries));
+
+      // Eviction entries full, then 24 more evictions retried
+      for (int i = 0; i < EvictEntries; i++) begin
+        evict_data.push_back(env.rn[write_ports + i].cache[evict_lines[i]].data);
+        evicts.push_back(env.rn[write_ports + i].evict(evict_lines[i]));
+      end
+      settle_writes(evicts, "the first evictions");
+      env.wait_cycles(20);
+      foreach (evicts[i]) begin
+        check(evicts[i].phase == OPH_FINAL && evicts[i].retries == 0,
+              $sformatf("%0s was not given an eviction entry", evicts[i].str()));
+      end
+      for (int i = EvictEntries; i < evict_lines.size(); i++) begin
+        evict_data.push_back(env.rn[write_ports + i % EvictEntries].cache[evict_lines[i]].data);
+        evicts.push_back(env.rn[write_ports + i % EvictEntries].evict(evict_lines[i]));
+      end
+      settle_writes(evicts, "the evictions");
+      env.wait_cycles(20);
+      retried_evicts = 0;
+      for (int i = EvictEntries; i < evicts.size(); i++) begin
+        check(evicts[i].phase == OPH_RETRIED &&
+              evicts[i] inside {env.rn[write_ports + i % EvictEntries].retry_q[slice][int'(CLASS_EVICT)]},
+              $sformatf("%0s was not retried in class EVICT of slice %0d", evicts[i].str(), slice));
+        if (evicts[i].phase == OPH_RETRIED) retried_evicts++;
+      end
+      check(int'(env.grant.grants) == first_grant, "a credit grant arrived while every entry was held");
+      $display("evict_general_same_cycle: %0d writes retried, %0d evictions retried", retried_writes, retried_evicts);
+
+      // One write's data and one eviction's data per round, offset d
+      round = 0;
+      for (int d = -8; d <= 8; d++) begin
+        int     gen;
+        int     evi;
+        int     done_w;
+        int     done_e;
+        longint at_w;
+        longint at_e;
+        gen    = grants_of(slice, CLASS_GENERAL, first_grant);
+        evi    = grants_of(slice, CLASS_EVICT, first_grant);
+        done_w = 0;
+        done_e = 0;
+        foreach (writes[i]) if (writes[i].done) done_w++;
+        foreach (evicts[i]) if (evicts[i].done) done_e++;
+        at_w = lhn_clock::now + 10;
+        at_e = at_w;
+        if (d < 0) at_w -= longint'(d);
+        else       at_e += longint'(d);
+        fork
+          release_line_at(round % write_ports, at_w, never);
+          release_line_at(write_ports + round % EvictEntries, at_e, never);
+        join
+        for (c = 0; c < 2000 && !(grants_of(slice, CLASS_GENERAL, first_grant) > gen &&
+                                  grants_of(slice, CLASS_EVICT, first_grant) > evi); c++) env.wait_cycles(1);
+        env.wait_cycles(100);
+        check(grants_of(slice, CLASS_GENERAL, first_grant) == gen + 1 &&
+              grants_of(slice, CLASS_EVICT, first_grant) == evi + 1,
+              $sformatf("offset %0d: %0d credit grants of class GENERAL and %0d of class EVICT, expected 1 each", d,
+                        grants_of(slice, CLASS_GENERAL, first_grant) - gen,
+                        grants_of(slice, CLASS_EVICT, first_grant) - evi));
+        foreach (writes[i]) if (writes[i].done) done_w--;
+        foreach (evicts[i]) if (evicts[i].done) done_e--;
+        check(-done_w == 1 && -done_e == 1,
+              $sformatf("offset %0d: %0d writes and %0d evictions completed, expected 1 each", d, -done_w, -done_e));
+        round++;
+      end
+
+      // Everything completes
+      foreach (env.rn[p]) env.rn[p].dati_hold_until = 0;
+      foreach (writes[i]) env.wait_op(writes[i]);
+      foreach (evicts[i]) env.wait_op(evicts[i]);
+      env.wait_cycles(50);
+      foreach (writes[i]) check(writes[i].retries <= 1, $sformatf("%0s retried %0d times", writes[i].str(), writes[i].retries));
+      foreach (evicts[i]) check(evicts[i].retries <= 1, $sformatf("%0s retried %0d times", evicts[i].str(), evicts[i].retries));
+      check(grants_of(slice, CLASS_GENERAL, first_grant) == retried_writes,
+            $sformatf("%0d credit grants of class GENERAL for %0d retried writes",
+                      grants_of(slice, CLASS_GENERAL, first_grant), retried_writes));
+      check(grants_of(slice, CLASS_EVICT, first_grant) == retried_evicts,
+            $sformatf("%0d credit grants of class EVICT for %0d retried evictions",
+                      grants_of(slice, CLASS_EVICT, first_grant), retried_evicts));
+
+      // Data read back
+      foreach (writes[i]) begin
+        lhn_rn_op o;
+        run_op(NUM_REQ_PORTS - 1 - i % write_ports, OP_RD_SHARED, writes[i].line, o);
+        check(o.rdata == writes[i].wdata, $sformatf("%0s read back other data", writes[i].str()));
+      end
+      foreach (evicts[i]) begin
+        lhn_rn_op o;
+        run_op(i % write_ports, OP_RD_SHARED, evicts[i].line, o);
+        check(o.rdata == evict_data[i], $sformatf("%0s read back other data", evicts[i].str()));
+      end
+      $display("evict_general_same_cycle: %0d credit grants of class GENERAL, %0d of class EVICT",
+               grants_of(slice, CLASS_GENERAL, first_grant), grants_of(slice, CLASS_EVICT, first_grant));
+      foreach (env.rn[p]) env.rn[p].evict_all();
+      env.quiesce();
+    endtask
