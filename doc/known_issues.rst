@@ -502,9 +502,14 @@ each.
        one held eviction's data per round, with offsets of -8 to +8 cycles,
        while both classes have retried requests waiting. Its Verilator
        coverage run passed and counted c_grant_both_classes_ready 0
-       (c_retry_evict 24, c_grant_evict 24). Why no offset in that range
-       makes both classes ready in one cycle has not been traced. The
-       whole suite has not been
+       (c_retry_evict 24, c_grant_evict 24). Each round prints the cycles
+       between its two grants. In both simulators the grant of class
+       EVICT came 9 to 5 cycles before the one of class GENERAL for offsets
+       -8 to 0, and 3, 2, 2 and then 3 to 7 cycles after it for offsets 1
+       to 8, so no offset brought the two grants within one cycle. For
+       offsets of -5 and below and of 4 and above the gap was the offset
+       less one cycle. Why it was not for offsets -4 to 3 has not been
+       traced. The whole suite has not been
        run for coverage.
    * - 24
      - A slice keeps far fewer than 36 memory reads in flight when

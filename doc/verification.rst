@@ -459,8 +459,9 @@ fails when the case did not occur.
        round must bring one CRD_GRANT of each class and complete both
        requests. Then every request completes with one retry at most, the
        grants per class must equal the retries, and every line is read
-       back. The test is aimed at c_grant_both_classes_ready and does not
-       reach it (Lisburn-HN Known Issues, item 23).
+       back. Each round prints the cycles between its two grants. The test
+       is aimed at c_grant_both_classes_ready and does not reach it
+       (Lisburn-HN Known Issues, item 23).
      - passes
    * - clean_not_held
      - A requester drops an E line silently, against obligation 7, and a

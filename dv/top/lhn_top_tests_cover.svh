@@ -920,6 +920,15 @@
         for (c = 0; c < 2000 && !(grants_of(slice, CLASS_GENERAL, first_grant) > gen &&
                                   grants_of(slice, CLASS_EVICT, first_grant) > evi); c++) env.wait_cycles(1);
         env.wait_cycles(100);
+        begin
+          longint cyc[2];
+          cyc = '{0, 0};
+          for (int g = first_grant; g < env.grant.grant_cls.size(); g++) begin
+            if (env.grant.grant_slice[g] == slice) cyc[env.grant.grant_cls[g]] = env.grant.grant_cycle[g];
+          end
+          $display("evict_general_same_cycle: offset %0d, grant of class EVICT %0d cycles after class GENERAL", d,
+                   cyc[int'(CLASS_EVICT)] - cyc[int'(CLASS_GENERAL)]);
+        end
         check(grants_of(slice, CLASS_GENERAL, first_grant) == gen + 1 &&
               grants_of(slice, CLASS_EVICT, first_grant) == evi + 1,
               $sformatf("offset %0d: %0d credit grants of class GENERAL and %0d of class EVICT, expected 1 each", d,
