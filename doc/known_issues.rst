@@ -51,10 +51,9 @@ each.
      - The full top meets 480 MHz at the slow corner in the synthesis
        estimate only, by 10.2 ps
      - Measured by ``make synth`` once on the RTL as shipped (commit
-       9abdfcc), estimate after buffering, 2,115,174 cells, 2,580,279 um2,
-       with 10.2 ps of setup slack. The RTL of commit 1bb6c41, which gives
-       each bank of the SLC data array its own stage and read data
-       registers, gave the same slack. Its worst path runs from
+       ea8118d), estimate after buffering, 2,121,847 cells, 2,581,147 um2,
+       with 10.2 ps of setup slack. The RTL of commits 1bb6c41 and 9abdfcc
+       gave the same slack. Its worst path runs from
        ``fab_port_dati_ready`` to the DAT in FIFO of a port. The RTL of
        commit f48aacd gave 23.2 ps, and two runs on the RTL of commit
        2649ddb and one on that of commit 6ceead5 gave 25.3 ps, where the

@@ -71,7 +71,7 @@ The tools that run each step, and their versions, are listed in
 ## Results
 
 The targets are the specification's. The figures below were measured on the
-RTL of commit 9abdfcc by the named top-level tests, on seeds 1 to 19 and the
+RTL of commit ea8118d by the named top-level tests, on seeds 1 to 19 and the
 seed of each test's line in `dv/top/tests.txt`, with the runner of `make
 test`, in Verilator and in the second simulator. Both simulators gave the same
 figure on every seed. The latency rows give the worst figure over the seeds,
@@ -85,16 +85,18 @@ reference flow. Open items are in [doc/known_issues.rst](doc/known_issues.rst).
 | SLC-hit read, first beat after acceptance                 | 18 cycles                       | 18 cycles                   | lat_slc_hit, seeds 1 to 19 and 201        |
 | Forward, port to port beyond the owner's time             | 8 cycles                        | 8 cycles                    | lat_forward, seeds 1 to 19 and 202        |
 | Forward, whole read less the owner's time                 | 26 cycles                       | 24 cycles                   | lat_forward, seeds 1 to 19 and 202        |
-| Random SLC-hit reads, 16 outstanding per requester        | 3.2 beats per cycle             | 3.99, 4.00, 4.00            | bw_slc_hit, seeds 1 to 19 and 203         |
-| Random SLC-hit reads, 32 outstanding per requester        | 3.2 beats per cycle             | 3.35, 3.43, 3.51            | bw_slc_hit_d32, seeds 1 to 19 and 216     |
-| Random SLC-hit reads, 64 outstanding per requester        | 3.2 beats per cycle             | 2.86, 2.86, 2.89 (missed)   | bw_slc_hit_d64, seeds 1 to 19 and 217     |
+| Random SLC-hit reads, 16 outstanding per requester        | 3.2 beats per cycle             | 4.00, 4.00, 4.00            | bw_slc_hit, seeds 1 to 19 and 203         |
+| Random SLC-hit reads, 32 outstanding per requester        | 3.2 beats per cycle             | 3.97, 3.98, 3.98            | bw_slc_hit_d32, seeds 1 to 19 and 216     |
+| Random SLC-hit reads, 64 outstanding per requester        | 3.2 beats per cycle             | 3.20, 3.22, 3.25 (missed on seed 4) | bw_slc_hit_d64, seeds 1 to 19 and 217 |
 | 16 RD_UNIQUE to one line, order and retries               | 0 out of order, 1 retry at most | 0 out of order, 0 retries   | fair_one_line, seed 204                   |
 | 16 RD_UNIQUE and ATOMIC to one line, order and retries    | 0 out of order, 1 retry at most | 0 out of order, 0 retries   | fair_one_line_atomic, seed 205            |
 | Clock at the slow corner                                  | 480 MHz (2,083 ps)              | met, 10.2 ps of slack       | make synth                                |
 
-The throughput target is missed with 64 reads outstanding per requester,
-because the slice pipeline's one pass per cycle is spent on reads replayed
-for data array space (known issue 24). The SLC-hit read meets its limit with
+With 64 reads outstanding per requester the throughput target is met with
+no margin, and seed 4 measured just under 3.2 in both simulators (known issue
+23). The slice keeps fewer memory reads in flight than the specification's
+sizing when requesters stream SLC misses (bw_mem_stream, known issue 22).
+The SLC-hit read meets its limit with
 no margin. The clock figure is the synthesis estimate after buffering, from
 one run. The full top has not been laid out. The synthesis figures of the
 full top are given with their paths in [syn/README.rst](syn/README.rst), and
