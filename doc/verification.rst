@@ -1269,12 +1269,13 @@ fair_one_line   First-arrival order, one retry at most       ``make test``   pas
 Seed runs of the targets
 ------------------------
 
-The targets of the RTL as shipped (commit 9abdfcc) were run on seeds 1 to 19
+The targets of the RTL as shipped (commit ea8118d) were run on seeds 1 to 19
 and the seed of each test list line, in both simulators, with the runner of
-``make test`` given a list of those seeds, five runs at a time on a machine
+``make test`` given a list of those seeds, five runs at a time on cores
 shared with other work. Each row of the following table gives 20 runs per
 simulator. The two simulators gave the same figure on every seed. Every run
-passed except those of bw_slc_hit_d64, which missed the limit on every seed.
+passed except bw_slc_hit_d64 on seed 4, which measured just under 3.2 (shown
+rounded as 3.20) in both simulators.
 
 ==============  ============  =============================  ==========  ======================
 Test            Listed seed   Figure                         Limit       Min, median, max
@@ -1282,10 +1283,14 @@ Test            Listed seed   Figure                         Limit       Min, me
 lat_slc_hit     201           First beat after acceptance    18 cycles   18, 18, 18
 lat_forward     202           Port to port beyond the owner  8 cycles    8, 8, 8
 lat_forward     202           Whole read less the owner      26 cycles   24, 24, 24
-bw_slc_hit      203           Beats per cycle, depth 16      3.2         3.99, 4.00, 4.00
-bw_slc_hit_d32  216           Beats per cycle, depth 32      3.2         3.35, 3.43, 3.51
-bw_slc_hit_d64  217           Beats per cycle, depth 64      3.2         2.86, 2.86, 2.89
+bw_slc_hit      203           Beats per cycle, depth 16      3.2         4.00, 4.00, 4.00
+bw_slc_hit_d32  216           Beats per cycle, depth 32      3.2         3.97, 3.98, 3.98
+bw_slc_hit_d64  217           Beats per cycle, depth 64      3.2         3.20, 3.22, 3.25
 ==============  ============  =============================  ==========  ======================
+
+The same runs on the RTL of commit 9abdfcc, before data array space per
+bank, gave the same latencies, 3.99 to 4.00 at depth 16, 3.35 to 3.51 at
+depth 32 and 2.86 to 2.89 at depth 64, where every seed missed the limit.
 
 The earlier runs below are of older RTL and are kept for the changes they
 measured.
