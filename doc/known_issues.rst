@@ -411,69 +411,25 @@ each.
        Entering that state needs a class with no entry free for 16 cycles
        under load. Found by reasoning and not run.
    * - 23
-     - The cover point c_grant_both_classes_ready is not reached, and
-       c_retry_evict, c_crd_grant_evict, c_grant_evict and
-       c_grant_evict_general_entry are reached only by evict_class_retry and
-       rst_mid_traffic
-     - A new eviction now waits in the request stage for an eviction
-       entry or a general entry instead of being retried, and eviction
-       entries free every few cycles, so the eviction class rarely enters
-       retry. On the RTL of commit ef75726, Verilator coverage runs of
-       rand_tracker_full, dr2_fair_background, rand_slow_writes,
-       fair_one_line, fair_one_line_atomic, bw_slc_hit, smoke_read,
-       rst_mid_traffic and mem_reads_general_pool reached c_retry_evict,
-       c_crd_grant_evict and c_grant_evict_general_entry twice each, in
-       rst_mid_traffic, and never reached c_grant_evict or
-       c_grant_both_classes_ready. The Verilator coverage run of
-       evict_class_retry (seed 220) on the RTL of commit 6e48b2c counted
-       c_retry_evict 8, c_crd_grant_evict 8, c_grant_evict 4,
-       c_grant_evict_general_entry 4 and c_grant_both_classes_ready 0. In
-       that test the three eviction entries and the 50 general entries
-       whose data is sent in one cycle bring three grants of class EVICT
-       and then 30 of class GENERAL, and no cycle had both classes ready.
-       In copies of the test whose eviction data followed the writes' data
-       by 4 cycles (Verilator) or by 8 or 40 cycles (the second simulator),
-       the next grant of class EVICT came only after the grants of class
-       GENERAL. With 40 cycles the COMP of the eviction reached its port at
-       cycle 2395 and that grant came at cycle 2474, after 27 grants of
-       class GENERAL. On the RTL of commit 40c053c, copies of the test with
-       the eviction data 1, 2, 3, 4, 6 and 40 cycles after the writes' data
-       were run in Verilator with the phases of slice 2's eviction entries
-       and the grant conditions printed each cycle. In every copy all eight
-       eviction entries stayed in their work phase from the release until
-       after the last grant of class GENERAL, so no eviction entry was
-       free, and the general entries were closed to the class while the
-       general FIFO held requests. The class could not be granted in those
-       cycles, no cycle was lost to a claim or a resend, and the grant
-       checker's bound of three held. The grant bound of the Interface
-       Specification (Retry and credit grants) is therefore met. Why the
-       eviction data reaches its entry only after the writes' data when it
-       is sent even one cycle later has not been traced. In the test as
-       listed, the entries free one at a time, three cycles apart, and each
-       is granted in the cycle it frees, so both classes are never ready in
-       one cycle there. A copy of the test that also held RSP out low at
-       every port for 40 cycles from the release, so that CRD_GRANT could
-       not leave while entries freed, was run for coverage in Verilator on
-       the RTL of commit 40c053c and passed, but counted
-       c_grant_both_classes_ready 0 (c_retry_evict 8, c_crd_grant_evict 6,
-       c_grant_evict 4, c_grant_evict_general_entry 4). Two entries of
-       different pools freeing in one cycle, for example a general entry
-       freed by a lookup pass in the cycle in which an eviction entry frees
-       on its data, could still reach the point. It has no test, and the
-       point has not been shown unreachable. The test
-       evict_general_same_cycle (seed 221) sends one held write's data and
-       one held eviction's data per round, with offsets of -8 to +8 cycles,
-       while both classes have retried requests waiting. Its Verilator
-       coverage run passed and counted c_grant_both_classes_ready 0
-       (c_retry_evict 24, c_grant_evict 24). Each round prints the cycles
-       between its two grants. In both simulators the grant of class
-       EVICT came 9 to 5 cycles before the one of class GENERAL for offsets
-       -8 to 0, and 3, 2, 2 and then 3 to 7 cycles after it for offsets 1
-       to 8, so no offset brought the two grants within one cycle. For
-       offsets of -5 and below and of 4 and above the gap was the offset
-       less one cycle. Why it was not for offsets -4 to 3 has not been
-       traced. The whole suite has not been
-       run for coverage.
+     - The eviction class's retry and grant cover points are reached by few
+       tests, and c_grant_both_classes_ready by one random test only
+     - A new eviction now waits in the request stage for an entry instead
+       of being retried, so the eviction class rarely enters retry.
+       evict_class_retry reaches c_retry_evict, c_crd_grant_evict,
+       c_grant_evict and c_grant_evict_general_entry (8, 8, 4 and 4 times in
+       a Verilator coverage run). c_grant_both_classes_ready was hit 3
+       times by rand_reset_s1001 in the coverage runs of ``.ci/run`` on the
+       RTL of commit ba8a2e3, and again 3 times on the RTL as shipped, and
+       by no other test. evict_general_same_cycle releases one held write
+       and one held WB_DIRTY at offsets of -8 to +8 cycles, and never
+       brought the two grants closer than 2 cycles, so it does not reach
+       the point. Why the two entries do not free in one cycle has not been
+       traced. In evict_class_retry, an eviction whose data followed the
+       writes' data by 1 to 40 cycles was granted only after the writes'
+       grants. Traced on the RTL of commit 40c053c, no eviction entry was
+       free in those cycles and the general entries stayed closed to the
+       class while general requests waited, so the grant bound of the
+       Interface Specification (retry and credit grants) was met.
    * - 24
      - A slice keeps far fewer than 36 memory reads in flight when
        requesters stream SLC misses
@@ -500,13 +456,18 @@ each.
        its target for a different cause, now passes (Lisburn-HN
        Verification Plan, throughput under load).
    * - 25
-     - bw_slc_hit_d64 passes with almost no margin, and a rise of a data
-       array bank's space wakes every pass waiting on that bank
-     - bw_slc_hit_d64 measured 3.20 to 3.23 DAT out beats per cycle against
-       3.2 on the RTL of commit 939e19b, in both simulators. Only one read is pushed per rise of a
-       bank's space, so with N passes waiting on a bank each rise costs
+     - bw_slc_hit_d64 meets the throughput target with no margin, and
+       missed it on seed 4
+     - On the RTL as shipped (commit ea8118d) bw_slc_hit_d64 measured 3.20
+       to 3.25 DAT out beats per cycle (median 3.22) on seeds 1 to 19 and
+       217 in both simulators, and seed 4 measured just under 3.2 in both.
+       Its listed seed passes. Space per bank and the replayed passes' wake
+       on their own bank took the figure from 2.86 (Lisburn-HN Verification
+       Plan, seed runs of the targets). Only one read is pushed per rise of
+       a bank's space, so with N passes waiting on a bank each rise costs
        about N passes for one admitted read. A wake of one waiter per rise
        (with a wake for a bank whose space stays set while waiters remain)
-       and a deeper read queue per bank were proposed by the design review
-       (Lisburn-HN Design Review, data array space review, DS-2 and DS-4)
-       and are not made.
+       and a read queue of six lines per bank were proposed by the design
+       review (Lisburn-HN Design Review, data array space review, DS-2 and
+       DS-4) and are not made. The target was missed at this depth after two
+       design changes, the hold of new requests and space per bank.
