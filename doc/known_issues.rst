@@ -65,46 +65,27 @@ each.
        pipeline's init flag, and the range walk takes one cycle more before
        its first hold.
    * - 3
-     - ``.ci/run`` misses its 30-minute aim on 2 cores, and took 112
-       minutes there, under CI's limit of 120 minutes with little room for
-       the suite to grow
-     - A run of ``.ci/run`` on a clean clone of commit 1e597f6 pinned to 2
-       cores (``taskset -c 0,1``, empty home directory), with other runs on
-       the remaining six cores, took 6,719 s and 12,946 s of CPU time. Its
-       test stage took 6,291 s and 12,292 s of CPU time, of which the
-       Verilator builds took 3,393 s, and passed 366 tests. Lint took 149 s,
-       coverage 23 s, elab 6 s, formal 230 s and mutants 19 s. The mutant
-       stage failed on the two I/O write rows whose lines were gone, which
-       were redrawn after it (Lisburn-HN Verification Plan, mutant runs).
-       The tree as shipped adds one unit test of about 90 s of CPU time in
-       both simulators. The cuts before that run were a working compile
-       cache of the second simulator (every test had compiled its bench
-       again), 4,000 cycles in the second simulator for the two 20,000-cycle
-       regression seeds, and ``-Og`` builds of five unit benches. The
-       second simulator's top-level runs are the largest part left. Its 102
-       directed top-level tests took 929 s and 1,235 s of CPU time in two
-       runs on 8 cores, 9 s and 12 s each on average, and none of them runs
-       idle after its sequence (Lisburn-HN Verification Plan, measured
-       time). The
-       two tracker proofs added to ``make formal`` since, with the
-       invariants of the chain harness, add about 65 s of process time to
-       the formal stage, from one run on a loaded machine. The five port
-       rule tests added since took about 65 s of CPU time in Verilator and
-       225 s in the second simulator, and rst_mid_traffic and
-       dr5_binv_full_sets now run half their cycles in the second simulator
-       (75 s and 92 s against 143 s and 125 s), after a Verilator run at the
-       shorter length reached every outcome row and cover point of the full
-       one. The tree as shipped was not timed on 2 cores. A later run on 2
-       cores, of a tree that also built the Verilator benches with clang
-       19, was stopped after 7,024 s in its test stage, at a load average of
-       10 to 38, so it gives no figure. Compiled one file after the other,
-       clang took 254 s of CPU time for the first 32 files of the top-level
-       bench against 348 s for gcc 14, and ran three tests 5 to 20 % faster,
-       but the full list was never run with it, so the build stays on gcc
-       14. The tracker entry now takes its index as an input rather than a
-       parameter, which left the top-level bench's C++ (165.4 MB) and its
-       build time as they were, because Verilator inlines the entry either
-       way. The 2-core run of the tree as shipped is still to be made.
+     - ``.ci/run`` misses its 30-minute aim on 2 cores, and took 57 minutes
+       there
+     - A run of ``.ci/run`` on a clean clone of commit ba8a2e3, pinned to 2
+       cores (``taskset -c 0,1``, empty home directory), took 3,389 s and
+       6,599 s of CPU time, within the limit of 75 minutes set for a 2-core
+       machine. Its stages took: lint 98 s, test 3,135 s (6,212 s of CPU
+       time, of which the Verilator builds took about 2,300 s), coverage
+       5 s, elab 3 s, formal 139 s and mutants 9 s. The other six cores
+       carried test and synthesis runs of other work at a load average of 4
+       to 8 on the machine, so the figure is of a machine that was not idle.
+       The run failed on five tests (dr5_binv_full_sets, dr6_flush_full_sf,
+       rand_same_set, err_mem_write and rand_io_mix_s1009) that the tree as
+       shipped fixes or marks, and its coverage and mutant stages ran. The
+       tree as shipped adds evict_general_same_cycle (about 17 s of CPU time
+       in Verilator and 38 s in the second simulator) and was not timed on
+       2 cores. The earlier 2-core run of commit 1e597f6 took 6,719 s beside
+       heavier work. The tracker entry now takes its index as an input
+       rather than a parameter, which left the top-level bench's C++
+       (165.4 MB) and its build time as they were, because Verilator
+       inlines the entry either way (Lisburn-HN Verification Plan, measured
+       time).
    * - 4
      - The formal proofs run at small sizes, and prove the tracker's line
        chains at 3 entries and the I/O write unit with increasing bursts only
