@@ -2771,11 +2771,19 @@ the whole run.
      - 11,395 s
      - Run beside the 2-core run. Test stage 2,352 s, 366 passed. Mutants
        failed as above
+   * - Bank stage, hold of new requests, space per bank (commit ba8a2e3),
+       coverage in the test stage
+     - 2
+     - 3,389 s
+     - 6,599 s
+     - Test stage 3,135 s. Six other cores loaded (load average 4 to 8).
+       Five tests failed, fixed or marked in the tree as shipped
 
 The 2-core runs were pinned with ``taskset -c 0,1`` while other work loaded
 the remaining six cores, and the 6-core run with ``taskset -c 2-7``. The
-complete 2-core run took 112 minutes, under CI's limit of 120 minutes but
-far over the aim of 30, with little room for the suite to grow. The gains of the single build
+2-core run of commit 1e597f6 took 112 minutes beside heavy work. The run of
+commit ba8a2e3 took 57 minutes with the other cores lightly loaded, within
+the 75 minutes set for a 2-core machine and over the aim of 30. The gains of the single build
 and run options were measured one job at a time and are given in the
 following table, in CPU time. The later rows were measured beside other work
 at a load average of 25 to 40 on 8 cores, where the same build took up to a
