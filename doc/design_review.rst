@@ -344,7 +344,7 @@ the checks that cover them are given in the following table.
      - tracker_hold (unit): a newcomer for a full class with no entry free
        for 16 cycles is retried without a hold, and one that arrives after
        a free is held until the window closes. Passes in both simulators.
-       The remaining shared-slot case (Lisburn-HN Known Issues, issue 20)
+       The remaining shared-slot case (Lisburn-HN Known Issues, issue 18)
        has no test.
    * - AR-3
      - The port-level bound of 80 cycles for the RETRY of a held request

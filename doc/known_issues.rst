@@ -17,9 +17,9 @@ Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators on the RTL as
 shipped, except bw_mem_stream, which misses its target under load and is
-marked ``known`` (issue 24). The swept seeds that failed before (rand_io_mix_s1001,
+marked ``known`` (issue 21). The swept seeds that failed before (rand_io_mix_s1001,
 rand_reset_s1001, rand_maint_s12, rand_io_mix_s1009 and rand_io_mix_s1015)
-failed on faults of the reference model, which are fixed (issue 15 and
+failed on faults of the reference model, which are fixed (issue 13 and
 Lisburn-HN Verification Plan, seed sweep). The read data that
 rand_io_mix_s1001 once returned in the second simulator came from an I/O
 write fault that was fixed before the last release (Lisburn-HN Verification
@@ -64,7 +64,7 @@ each.
        routed timing exists. The slice's REQ ready rises one cycle after the
        pipeline's init flag, and the range walk takes one cycle more before
        its first hold.
-   * - 3
+   * - 2
      - ``.ci/run`` misses its 30-minute aim on 2 cores, and took 57 minutes
        there
      - A run of ``.ci/run`` on a clean clone of commit ba8a2e3, pinned to 2
@@ -86,7 +86,7 @@ each.
        (165.4 MB) and its build time as they were, because Verilator
        inlines the entry either way (Lisburn-HN Verification Plan, measured
        time).
-   * - 4
+   * - 3
      - The formal proofs run at small sizes, and prove the tracker's line
        chains at 3 entries and the I/O write unit with increasing bursts only
      - The I/O write job proves the same-AWID issue order, that a write
@@ -134,7 +134,7 @@ each.
        SF entries read keep the ownership rules, which it proves for every
        entry written. The issue job uses the low three set bits, and the walk
        inputs of its harness are left free.
-   * - 5
+   * - 4
      - Some RAS outcomes are checked by unit benches only
      - At the top level, err_two_sf_ways counts two SF ways in error in one
        read, perr_bad_snp_state and perr_bad_snp_state_b cover
@@ -148,7 +148,7 @@ each.
        CLEAN answer whose state was replaced by O as leaving the holder in
        O, which the specification implies but does not state for rows O3
        and C3.
-   * - 6
+   * - 5
      - The testbench checks some RAS fields for consistency only, where the
        specification leaves them free
      - The injected syndromes, the MEM_READ and POISON_WR event units and
@@ -198,7 +198,7 @@ each.
        neither. SF and tag double-bit injections are made by the directed
        error tests only, because under traffic they are fatal and the
        specification requires a reset after them.
-   * - 7
+   * - 6
      - The register tests check some values of an injection loosely, where
        the specification leaves them free
      - reg_inject counts at least one event for a single-bit injection and
@@ -206,14 +206,14 @@ each.
        counted by every pass that reads its set, the writer's own later
        passes included. It accepts either candidate reader in the SF and tag
        captures, because the specification does not say whether the
-       writer's own row makes a completion pass (issue 6), and leaves the
+       writer's own row makes a completion pass (issue 5), and leaves the
        SLC way of tag and data captures unchecked, because the way a line
        takes is free. After a double-bit SF or tag injection it runs one
        read of the lost line and then resets the block, as the
        specification requires. reg_irq checks ``hn_irq`` exactly one cycle
        after each register write, but after an event only within the 16
        cycles in which the event must be logged.
-   * - 8
+   * - 7
      - sf_free_claim_rows does not tell a way freed at lookup from one
        freed in the completion pass
      - A lookup never takes a way held by a transaction that has looked up,
@@ -225,7 +225,7 @@ each.
        writing their way invalid at lookup, because the row's own way lock
        keeps the way from being taken until the row retires. Found by
        running it on that table.
-   * - 9
+   * - 8
      - An SF way found uncorrectable by the completion pass of a forwarded
        read leaves the new holder untracked
      - Rows R3, R4, R7 and R9 and a failed forward write the holders' SF
@@ -235,11 +235,11 @@ each.
        the fatal class. Found by reasoning, not run. The completion passes
        of partial writes and atomics take their row from the state their
        lookup found, which pipe_sf_lost and err_sf_lost_completion check.
-   * - 10
+   * - 9
      - lat_forward meets its 8-cycle limit with no margin
      - The registered fabric outputs added one cycle. It measured 8 cycles
        port to port.
-   * - 12
+   * - 10
      - Some design review cases are seen at the ports only in part, and
        c_clean_not_held needs a requester that breaks obligation 7
      - dr9_wb_reorder sees repeated writes of its line and out-of-order B
@@ -256,7 +256,7 @@ each.
        snoops of the line would be answered without data.
        request_all_slices reaches c_request_all_slices under one timing of
        its sweep, which is found anew for each seed.
-   * - 13
+   * - 11
      - The model runs of ``make model`` meet their 300 s limit only on a
        nearly idle machine
      - At a load average of 3 to 7 on 8 cores every run finished within
@@ -264,7 +264,7 @@ each.
        536 s (protocol models document, section 4). At a load average of
        about 20, lhn_pipe_ways2 reached the limit and the target failed,
        and at 36 to 48 lhn_msg_cores took 976 s. No model was cut down.
-   * - 14
+   * - 12
      - The full seed sweep has not been run on the RTL as shipped
      - ``make sweep`` ran every random scenario on 20 seeds in Verilator and
        5 in the second simulator at 20,000 cycles per run on the RTL of
@@ -281,7 +281,7 @@ each.
        (Lisburn-HN Design Review, AR-5). On the RTL as shipped both seeds
        of rand_same_set pass. The sweep of 20 and 5 seeds was not run on
        the RTL as shipped.
-   * - 15
+   * - 13
      - The reference model keeps one order of a line's waiting evictions
        where the outcomes seen cannot tell them apart
      - An eviction with no answer yet can be taken as served before a
@@ -296,7 +296,7 @@ each.
        rand_maint_s12 in Verilator, where a RETRY for an eviction taken as
        served was accepted with its holder left out, and a resent eviction
        was ranked as if it had no place in the order.
-   * - 16
+   * - 14
      - An I/O read is checked against a dirty copy's values only through
        the requester models' view of the copy
      - The reference keeps the spans in which a tracked copy held a line in
@@ -311,7 +311,7 @@ each.
        value at home is still accepted. The home serves no READ_ONCE of the
        line in those cycles, so only a home that broke the line's order
        could return it there unflagged. Found by reasoning, not run.
-   * - 17
+   * - 15
      - A unit's port budgets count from one of its own registers' clock
        pins, not from the full top's clock tree
      - ``port_reference.tcl`` counts every port delay of a unit from the
@@ -326,7 +326,7 @@ each.
        with the reference at 340.2 ps. Counted from the clock port instead,
        the tracker took 14,592 hold buffers after its clock tree and the
        pipeline missed WC setup by 1.2 ps at an output.
-   * - 18
+   * - 16
      - Some rules of the interface specification that show at the ports
        still have no check
      - Found by matching the rules of the Lisburn-HN Interface
@@ -351,7 +351,7 @@ each.
        data and I/O paths were read for the matching, so the rules of the
        requester links that it alone checks were matched from its
        description in the verification plan.
-   * - 19
+   * - 17
      - An I/O read may be taken to see an I/O write that begins during a
        requester's write of the line over the value before that write
      - The reference takes each value at home during an I/O read with every
@@ -369,7 +369,7 @@ each.
        state of an earlier cycle for that one cycle. The check is looser
        than the specification by these spans only. Found by reasoning, not
        run.
-   * - 20
+   * - 18
      - A slice that frees entries slowly can keep the ports' shared REQ
        slots, and delay requests to the other slices
      - A held request keeps the requests behind it in the fabric and in
@@ -381,7 +381,7 @@ each.
        in the design review (finding AR-2) and not measured. A class that
        frees entries more slowly than every 16 cycles retries its requests
        at once. A REQ slot per slice at the port would remove the case.
-   * - 21
+   * - 19
      - A class deep in retry may not leave it while its requesters keep
        every txn_id in use
      - A new request is retried at once when the 256 line buckets show a
@@ -391,7 +391,7 @@ each.
        another line can refill the FIFO as fast as the grants drain it.
        Entering that state needs a class with no entry free for 16 cycles
        under load. Found by reasoning and not run.
-   * - 23
+   * - 20
      - The eviction class's retry and grant cover points are reached by few
        tests, and c_grant_both_classes_ready by one random test only
      - A new eviction now waits in the request stage for an entry instead
@@ -411,14 +411,14 @@ each.
        free in those cycles and the general entries stayed closed to the
        class while general requests waited, so the grant bound of the
        Interface Specification (retry and credit grants) was met.
-   * - 24
+   * - 21
      - A slice keeps far fewer than 36 memory reads in flight when
        requesters stream SLC misses
      - On the RTL of commit 141127c, on seeds 1 to 5 and the listed seed,
        bw_mem_stream kept 14.1 to 16.1 memory reads in flight per slice
        against 36, at 1.55 to 1.68 beats per cycle in all. Two or three
        slices of every run stayed in retry for the whole window, sending a
-       RETRY and a CRD_GRANT for nearly every request (item 11), and the
+       RETRY and a CRD_GRANT for nearly every request, and the
        others were starved of requests by the requesters' reads held in
        retry. On the RTL of commit e1ec8a5, which holds a new request for a
        full class, bw_mem_stream left retry in its first cycles and kept
@@ -436,7 +436,7 @@ each.
        figure: 24.8 reads in flight. bw_slc_hit_d64, which missed
        its target for a different cause, now passes (Lisburn-HN
        Verification Plan, throughput under load).
-   * - 25
+   * - 22
      - bw_slc_hit_d64 meets the throughput target with no margin, and
        missed it on seed 4
      - On the RTL as shipped (commit ea8118d) bw_slc_hit_d64 measured 3.20

@@ -447,7 +447,7 @@ fails when the case did not occur.
        class must equal the retries. The test is aimed at the cover points
        c_retry_evict, c_crd_grant_evict, c_grant_evict,
        c_grant_evict_general_entry and c_grant_both_classes_ready, and
-       reaches all but the last (Lisburn-HN Known Issues, item 23).
+       reaches all but the last (Lisburn-HN Known Issues, item 20).
      - passes
    * - evict_general_same_cycle
      - Full-line writes from ports 0 to 7 hold the 50 general entries of
@@ -461,7 +461,7 @@ fails when the case did not occur.
        grants per class must equal the retries, and every line is read
        back. Each round prints the cycles between its two grants. The test
        is aimed at c_grant_both_classes_ready and does not reach it
-       (Lisburn-HN Known Issues, item 23).
+       (Lisburn-HN Known Issues, item 20).
      - passes
    * - clean_not_held
      - A requester drops an E line silently, against obligation 7, and a
@@ -1557,7 +1557,7 @@ while each of its four banks holds at most two queued lines. Each bank was
 over that limit in 6% to 8% of cycles, and the array's DAT out never
 stalled. In bw_mem_stream each line takes three passes, the read's lookup
 and completion pass and the EVICT's lookup (Lisburn-HN Known Issues, item
-24). A replay for data array space that waited for a read to leave the array
+21). A replay for data array space that waited for a read to leave the array
 after its result, instead of returning to the lookup at once, was tried on a
 copy of the RTL and gave 2.89 beats per cycle on seed 217, within the spread
 of the table above, so it was not kept. Space advertised per bank,
@@ -1586,7 +1586,7 @@ bw_slc_hit_d64  217, 1-3     DAT out beats per cycle    3.20   3.22    3.23   pa
 No run sent a RETRY or a CRD_GRANT. At depth 64 every slice sent 0.80 to
 0.81 beats per cycle. The RTL before the change (commit b312252) measured
 2.86 in the second simulator on seed 217, as before. bw_slc_hit_d64 meets
-its target with almost no margin (Lisburn-HN Known Issues, item 25).
+its target with almost no margin (Lisburn-HN Known Issues, item 22).
 
 ============
 Cover points

@@ -94,8 +94,8 @@ reference flow. Open items are in [doc/known_issues.rst](doc/known_issues.rst).
 
 With 64 reads outstanding per requester the throughput target is met with
 no margin, and seed 4 measured just under 3.2 in both simulators (known issue
-23). The slice keeps fewer memory reads in flight than the specification's
-sizing when requesters stream SLC misses (bw_mem_stream, known issue 22).
+22). The slice keeps fewer memory reads in flight than the specification's
+sizing when requesters stream SLC misses (bw_mem_stream, known issue 21).
 The SLC-hit read meets its limit with
 no margin. The clock figure is the synthesis estimate after buffering, from
 one run. The full top has not been laid out. The synthesis figures of the
