@@ -289,9 +289,9 @@ Admission review
 ================
 
 The admission rule that holds a new request for a full class, rather than
-retrying it at once, was reviewed before its RTL by a reviewer who had not
-worked on the tracker. The reviewer worked cases through the specification
-and the architecture and reported each fault with a failing case. AR-5
+retrying it at once, was reviewed before its RTL, apart from the tracker's
+design. The review worked cases through the specification and the
+architecture and reported each fault with a failing case. AR-5
 was found later by a random test on the RTL. The findings, the fixes and
 the checks that cover them are given in the following table.
 
