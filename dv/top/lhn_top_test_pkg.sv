@@ -2712,15 +2712,15 @@ package lhn_top_test_pkg;
     // The class's counter, not its status bit, shows that this line was
     // written, because the status bit may still hold an earlier event
     task push_to_memory(lhn_laddr_t line, int cls, int salt);
-      bit [31:0] before;
+      bit [31:0] start;
       bit [31:0] count;
-      read_reg(err_count(cls), before);
+      read_reg(err_count(cls), start);
       for (int round = 0; round < 3; round++) begin
         fill_slc_set_parallel(line, round + 3 * salt);
         env.quiesce();
         await_log();
         read_reg(err_count(cls), count);
-        if (count != before) return;
+        if (count != start) return;
       end
     endtask
 
