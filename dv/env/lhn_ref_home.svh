@@ -2316,6 +2316,7 @@ class lhn_ref_home;
                               bit mem_err, bit sf_i);
     lhn_ref_txn   t;
     lhn_io_wop    wop;
+    lhn_io_wop    wops[$];
     lhn_ref_value bases[$];
     lhn_ref_value results[$];
     bit           full;
@@ -2324,6 +2325,7 @@ class lhn_ref_home;
     bit [7:0]     wpoison_words;
     t   = a.txn;
     wop = (w.wop_index >= 0) ? a.wop_choices[w.wop_index] : null;
+    if (wop != null) io_write_choices(a, w, wops);
 
     // Base data
     if (own != null && own.resp_seen && own.rsp.data_to_home) begin
@@ -2397,6 +2399,15 @@ class lhn_ref_home;
         add_unique(results, result);
       end
       if (t.final_seen) check_atomic_final(t);
+    end else if (wop != null) begin
+      // Every open write that fits what was seen may be the act's write
+      foreach (wops[k]) begin
+        foreach (bases[i]) begin
+          if (bases[i].has(wops[k].serial) || !preds_in(wops[k], bases[i])) continue;
+          add_unique(results, io_write_over(bases[i], wops[k]));
+        end
+      end
+      if (results.size() == 0) foreach (bases[i]) add_unique(results, io_write_over(bases[i], wop));
     end else begin
       foreach (bases[i]) begin
         lhn_ref_value result;
@@ -2407,7 +2418,6 @@ class lhn_ref_home;
         result.poison  = (bases[i].poison & ~whole) | wpoison_words;
         result.unknown = bases[i].unknown & ~whole;
         result.vanish  = '0;
-        if (wop != null && !result.has(wop.serial)) result.applied.push_back(wop.serial);
         add_unique(results, result);
       end
       if (t != null) begin
@@ -2418,6 +2428,40 @@ class lhn_ref_home;
     set_home(rec, results);
     rec.view.clear();
     slc_fill(rec, SLC_DIRTY);
+  endfunction
+
+  // An I/O write act names no write, so its open writes that fit what was
+  // seen, with the same evictions served before it, are all candidates
+  function void io_write_choices(lhn_ref_act a, lhn_ref_world w, ref lhn_io_wop wops[$]);
+    wops.delete();
+    wops.push_back(a.wop_choices[w.wop_index]);
+    foreach (a.worlds[i]) begin
+      lhn_ref_world other;
+      lhn_io_wop    wop;
+      bit           same;
+      other = a.worlds[i];
+      if (other == w || other.wop_index < 0 || other.applied.size() != w.applied.size()) continue;
+      same = 1'b1;
+      foreach (w.applied[k]) if (other.applied[k] != w.applied[k]) same = 1'b0;
+      if (!same || !complete(a, other)) continue;
+      wop = a.wop_choices[other.wop_index];
+      foreach (wops[k]) if (wops[k] == wop) wop = null;
+      if (wop != null) wops.push_back(wop);
+    end
+  endfunction
+
+  // One I/O write over a base value
+  function lhn_ref_value io_write_over(lhn_ref_value base, lhn_io_wop wop);
+    lhn_ref_value result;
+    bit [7:0]     whole;
+    whole  = wop.full() ? '1 : lhn_words_whole(wop.be);
+    result = base.copy();
+    result.data    = wop.full() ? wop.data : lhn_merge(base.data, wop.data, wop.be);
+    result.poison  = base.poison & ~whole;
+    result.unknown = base.unknown & ~whole;
+    result.vanish  = '0;
+    if (!result.has(wop.serial)) result.applied.push_back(wop.serial);
+    return result;
   endfunction
 
   function void check_write_final(lhn_ref_txn t);
