@@ -106,7 +106,12 @@ line, so such a value holds all of the write's bytes in the line or none.
 Over a value that was current only while a private cache held the line, no
 open write lands, because such a write would snoop the holder and be seen.
 A line of an I/O read is served by one READ_ONCE, so all its beats must
-match one and the same value.
+match one and the same value. An I/O write seen at the line's home by its
+snoops names no write, and I/O writes with different AWIDs are not ordered
+(Lisburn-HN Interface Specification, sections 9 and 11.3), so the values
+after it are those of every open write that fits its snoops and the order
+of its AWID, each landed over the values before it. Later reads of the line
+choose among them.
 
 A run with ``+trace_line=`` and one or more byte addresses, separated by
 commas, prints every message of those lines at the requester ports, the I/O
@@ -1204,6 +1209,20 @@ rand_io_mix, rand_io_mix_s1001, rand_io_mix_s1015, io_bursts and
 io_read_dirty_owner gave none in either simulator, nor did
 rand_io_mix_s1009 in the second simulator. The seeds of the sweep ran before
 the count was added.
+
+On the RTL that changed the SLC data array's latency, holds new requests in
+the tracker's request stage and reports data array room per bank,
+rand_io_mix_s1009 failed in Verilator at cycle 1192 on line 0x7f900. Two
+I/O writes of the line were open: burst 8 (AWID 0, AW at cycle 600, B at
+1269) and burst 11 (AWID 3, AW at 815, B at 1272, byte 31 only). The home
+served one I/O write line after port 1's RD_SHARED, with SNP_INV_DATA to
+port 1 at cycle 1127 (row W4), and then port 9's RD_SHARED accepted at
+cycle 1084 (row R1), which returned port 10's value with byte 31 of burst 11.
+That order is legal, but the model had taken the I/O write act as burst 8,
+the first open write, and refused the value. The model now keeps every open
+write that fits the act, as given under the reference model above. With the
+fix rand_io_mix and its seeds 1001, 1009 and 1015, io_read_dirty_owner and
+env_selftest passed in Verilator. The second simulator was not run.
 
 An earlier sweep ran on the RTL of commit df00fcb (tree a2fe3ca), with four
 runs in parallel at a load average of 17 to 30, on seeds 1000 and 1001 in
