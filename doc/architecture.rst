@@ -758,7 +758,9 @@ masters are idle with BREADY and RREADY low. All of them take one flag,
 which the configuration block sets in the cycle after its INIT_STATUS bits
 show every slice finished. The configuration block leaves reset through the same
 synchronizer two edges after ``rst_n`` rises, in time for an APB access
-whose setup phase starts in the first cycle after reset.
+whose setup phase starts in the first cycle after reset. The clock gate
+wrapper lhn_clk_gate, which lhn_top does not use, drives clk_gated as clk AND
+a latch of enable OR test_enable that is open while clk is low.
 
 =======
 Budgets

@@ -509,7 +509,8 @@ Code   Opcode             Use
 0x5    EVICT              Evict a clean line (E or S) without data
 0x6    WR_UNIQUE_PTL      Write bytes of a line the requester does not hold
 0x7    WR_UNIQUE_FULL     Write a whole line the requester does not hold
-0x8    ATOMIC             Far atomic on 32 or 64 bits
+0x8    ATOMIC             Far atomic on 32 or 64 bits of a line the
+                          requester does not hold
 0x9    READ_ONCE          Read without caching, I/O port only
 0xC    BINV               Internal back-invalidation
 0xD    CLEAN              Internal maintenance clean
@@ -751,14 +752,15 @@ them fails.
 4. An entry of its class's pool has been free in at least one of the last
    16 cycles.
 
-A new request is also held while 16 transactions of the slice wait for
-their first lookup, within the same 64 cycles. The cycles of a hold are
-counted from the first cycle in which the request is at the front of the
-queue. A request that is retried sends its RETRY through the slice's RSP
-out queue like any response. With RSP out ready at every port, the RETRY of
-a request held for the full 64 cycles is valid at its port no later than 80
-cycles after the port accepted the request, when no other request to the
-slice is ahead of it.
+A new request is also held, even when its class has a free entry, while 16
+transactions of the slice wait for their first lookup. That hold ends after
+the same 64 cycles, and the request is then accepted or retried by the rules
+above. The cycles of a hold are counted from the first cycle in which the
+request is at the front of the queue. A request that is retried sends its
+RETRY through the slice's RSP out queue like any response. With RSP out ready
+at every port, the RETRY of a request held for the full 64 cycles is valid at
+its port no later than 80 cycles after the port accepted the request, when no
+other request to the slice is ahead of it.
 
 While retried requests of its class wait for their grants, a held request
 takes a free entry only when a CRD_GRANT of its class has been sent since a
@@ -1116,9 +1118,12 @@ The outcomes of WB_DIRTY, WB_CLEAN and EVICT are given in the following
 table. No eviction sends a snoop. "R removed" takes R out of P. An S entry
 with no holder left becomes I, an O entry whose owner leaves becomes S(P -
 R), or I when P - R is empty, and U(R) becomes I. Data that the home takes
-is written into the SLC, into the hit way or a newly allocated way. When no
-way of the set can be taken, dirty data is written to memory instead and
-clean data is dropped.
+is written into the SLC, into the hit way or a newly allocated way. A new
+way is an invalid way of the set that no transaction holds when there is
+one, otherwise the pseudo-LRU way among the ways that no transaction holds,
+whose line is evicted (written to memory when dirty). When no way of the set
+can be taken, dirty data is written to memory instead and clean data is
+dropped.
 
 .. list-table::
    :header-rows: 1
@@ -1772,7 +1777,8 @@ The responses are given in the following table.
    * - A write line answered ERROR
      - SLVERR on B, after every line of the transaction has completed
    * - A read line whose beats carry resp_err or poison, or answered ERROR
-     - SLVERR on every R beat that returns bytes of that line
+     - SLVERR on every R beat that returns bytes of that line. The bytes
+       that those beats address are undefined.
    * - AxLOCK = 1
      - Treated as a normal access and answered OKAY, so an exclusive access
        always fails
@@ -1827,13 +1833,13 @@ error.
 The registers leave reset two cycles after ``rst_n`` is sampled high, because
 ``rst_n`` passes through the internal reset synchronizer, and
 ``hn_apb_pready`` is low until then. An access phase that follows a setup
-phase sampled in reset is held with ``hn_apb_pready`` low until the first
-clock edge after the registers have left reset, and completes one cycle later
-with correct read data. Reset ends at the first rising edge of ``clk`` at
-which ``rst_n`` is sampled high. A setup phase driven in the cycle that
-follows that edge therefore takes exactly one wait state. A write takes effect
-at the edge that ends the access phase, while the slices may still be
-initializing.
+phase sampled in reset completes, with correct read data, at the third
+rising edge after the edge that ends reset, as does an access whose setup
+phase is driven in the cycle that follows that edge. Reset ends at the first
+rising edge of ``clk`` at which ``rst_n`` is sampled high. A setup phase
+driven in the cycle that follows that edge therefore takes exactly one wait
+state. A write takes effect at the edge that ends the access phase, while the
+slices may still be initializing.
 
 Register map
 ------------
