@@ -1444,21 +1444,28 @@ RETRY and CRD_GRANT messages sent on RSP out of the requester ports by the
 slice and class that they name, within its window and over the whole run.
 The depth of the bw_slc_hit runs is set by ``+depth=``, 16 by default.
 
-==============  ===========================================  ======================================  ================
-Test            Load                                         Figure                                  Limit
-==============  ===========================================  ======================================  ================
-bw_slc_hit      As in section 14 of the interface            DAT out beats per cycle, all ports      At least 3.2
-                specification, but 16 requests outstanding
-                per requester
-bw_slc_hit_d32  The same, 32 outstanding                     DAT out beats per cycle, all ports      At least 3.2
-bw_slc_hit_d64  The same, 64 outstanding (every txn_id, as   DAT out beats per cycle, all ports      At least 3.2
-                section 14 has it)
-bw_mem_stream   Reads of lines no cache holds, 16            Memory reads in flight at each slice's  At least 36
-                outstanding per requester, each line           memory master, mean over the window     per slice
-                evicted with EVICT once read
-hold_bound      One read at a time into each slice until     Cycles from acceptance at the port to   At most 80
-                its GENERAL class is full                    the RETRY of the first read not taken
-==============  ===========================================  ======================================  ================
+==================  ===========================================  ======================================  ================
+Test                Load                                         Figure                                  Limit
+==================  ===========================================  ======================================  ================
+bw_slc_hit          As in section 14 of the interface            DAT out beats per cycle, all ports      At least 3.2
+                    specification, but 16 requests outstanding
+                    per requester
+bw_slc_hit_d32      The same, 32 outstanding                     DAT out beats per cycle, all ports      At least 3.2
+bw_slc_hit_d64      The same, 64 outstanding (every txn_id, as   DAT out beats per cycle, all ports      At least 3.2
+                    section 14 has it)
+bw_mem_stream       Reads of lines no cache holds, 16            Memory reads in flight at each slice's  At least 36
+                    outstanding per requester, each line           memory master, mean over the window     per slice
+                    evicted with EVICT once read
+bw_mem_stream_d16   Random reads and evictions of 80 own lines   Memory reads in flight per slice, mean  At least 24.6,
+                    per requester, 16 RD_SHARED outstanding,     over the window, DAT out beats per      at least 2.67,
+                    resends behind new requests                  cycle, and the longest run of cycles    at most 499
+                                                                 in which a slice and class have a       cycles
+                                                                 retried request waiting
+bw_mem_stream_d32   The same, 32 outstanding                     The same                                The same
+bw_mem_stream_d64   The same, 64 outstanding                     The same                                The same
+hold_bound          One read at a time into each slice until     Cycles from acceptance at the port to   At most 80
+                    its GENERAL class is full                    the RETRY of the first read not taken
+==================  ===========================================  ======================================  ================
 
 The throughput target does not depend on the number of requests that a
 requester keeps outstanding, so the three bw_slc_hit runs share its limit.
@@ -1471,6 +1478,22 @@ the cycle in which its last R beat is accepted. Steady state is the window
 of 4,000 cycles that begins 2,000 cycles after the first request, and the
 limit is the 36 lines in flight that the 64 tracker entries of a slice must
 cover to hide a 150 ns memory round trip (Lisburn-HN requirements).
+
+The bw_mem_stream lines of depth 16, 32 and 64 (``+own_lines=80``) give
+every requester 80 lines at random addresses, 20 in each slice, that no
+other requester uses. In every cycle each requester picks two of its lines
+at random. It sends EVICT for a line held in E, and RD_SHARED for a line
+not held while fewer than its depth of RD_SHARED are outstanding. Its
+resends wait behind its earlier new requests on its REQ link, which
+obligation 6 allows, and the memory answers each read 70 to 74 cycles after
+its AR with every ready high. The window is 2,500 cycles long and begins
+800 cycles after the first request. The limits of 24.6 reads in flight and
+2.67 beats per cycle (rounded to two decimals) are the figures of the
+sequential run. A class in retry must leave it once its waiting requests
+have been granted (interface specification, section 6.2). The requests of
+a slice and class that wait are counted as its RETRY less its CRD_GRANT
+seen at the ports, and every slice and class must have a cycle with none
+waiting in every span of 500 cycles of the window.
 
 hold_bound fills each slice with reads that the memory answers 4,000 cycles
 after their AR, issuing the next read of a slice only once the slice has
@@ -1547,6 +1570,24 @@ per requester (``+depth=``, second simulator, seed 218 only) the slices
 kept 24.8 to 24.9 and 26.5 to 26.7 reads in flight, so the shortfall is in
 the home, not in the requesters. hold_bound's reads were retried 12 cycles
 after acceptance.
+
+The bw_mem_stream lines of depth 16, 32 and 64 were run on their listed
+seeds on the RTL of commit 829f67f with ``make test`` in both simulators,
+which gave the same figures. They are given in the following table, with
+the range over the four slices where a figure is per slice.
+
+=================  ====  =================  ===============  ===========  ===========  =======
+Test               Seed  Reads in flight    Beats per cycle  Longest run  RETRY, run   Verdict
+=================  ====  =================  ===============  ===========  ===========  =======
+bw_mem_stream_d16  222   25.0 to 25.5       2.66             0            96           fails
+bw_mem_stream_d32  223   13.6 to 14.6       1.49             2,500        1,892        fails
+bw_mem_stream_d64  224   18.6 to 19.5       2.03             2,500        3,152        fails
+=================  ====  =================  ===============  ===========  ===========  =======
+
+At depths 32 and 64 the GENERAL class of every slice was in retry for the
+whole window, with up to 78 (depth 32) and 191 (depth 64) retried requests
+waiting, and the EVICT class was never retried. At depth 16 every RETRY
+came before the window, and the run missed only the beats per cycle.
 
 The two failing tests were traced on the RTL of commit e1ec8a5 with
 ``make test`` in Verilator (bw_slc_hit_d64 on seed 217, bw_mem_stream on

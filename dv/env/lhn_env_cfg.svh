@@ -44,6 +44,10 @@ class lhn_env_cfg;
   int                     weight[ACT_COUNT];
   bit                     atomics;
 
+  // A resend is queued behind the requester's earlier new requests instead
+  // of ahead of them, which obligation 6 also allows
+  bit                     resend_behind_new;
+
   // ---------------------------------------------------------------------------
   // Address footprint
   // ---------------------------------------------------------------------------
@@ -120,6 +124,7 @@ class lhn_env_cfg;
     snp_delay_max      = 4;
     wb_clean_pct       = 50;
     atomics            = 1'b0;
+    resend_behind_new  = 1'b0;
     footprint          = FP_SMALL;
     footprint_lines    = 16;
     footprint_seed     = 1;

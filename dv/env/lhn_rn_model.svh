@@ -670,7 +670,8 @@ class lhn_rn_model;
       o             = retry_q[slice][cls].pop_front();
       o.req.resend  = 1'b1;
       o.phase       = OPH_QUEUED;
-      req_q.push_front(o);
+      if (cfg.resend_behind_new) req_q.push_back(o);
+      else req_q.push_front(o);
       return;
     end
     if (m.opcode == RSPO_ERROR) begin

@@ -181,11 +181,15 @@ package lhn_top_test_pkg;
       o = null;
     endtask
 
-    function void target(string tname, real measured, real limit, bit at_least);
+    function bit target_met(string tname, real measured, real limit, bit at_least);
       bit pass;
       pass = at_least ? (measured >= limit) : (measured <= limit);
       $display("TARGET %0s measured=%0.2f limit=%0.2f %0s", tname, measured, limit, pass ? "PASS" : "FAIL");
-      if (!pass) begin
+      return pass;
+    endfunction
+
+    function void target(string tname, real measured, real limit, bit at_least);
+      if (!target_met(tname, measured, limit, at_least)) begin
         fail($sformatf("target %0s missed: %0.2f against %0.2f", tname, measured, limit));
       end
     endfunction
@@ -315,6 +319,11 @@ package lhn_top_test_pkg;
           cfg.mem_read_lat_max = 72;
           cfg.mem_ready_pct    = 100;
           cfg.final_readback   = 1'b0;
+          if ($value$plusargs("own_lines=%d", value)) begin
+            cfg.mem_read_lat_min  = 70;
+            cfg.mem_read_lat_max  = 74;
+            cfg.resend_behind_new = 1'b1;
+          end
         end
         "hold_bound": begin
           cfg.cache_lines      = 64;

@@ -21,6 +21,13 @@
     longint run_retries[NUM_SLICES][2];
     longint run_grants[NUM_SLICES][2];
 
+    // Retried requests not yet granted, by slice and class, from the RETRY
+    // and CRD_GRANT seen at the ports: the most at once in the window and
+    // the longest run of window cycles in which some were waiting
+    longint wait_run[NUM_SLICES][2];
+    longint wait_longest[NUM_SLICES][2];
+    longint wait_most[NUM_SLICES][2];
+
     // Memory reads from AR accepted to last R beat accepted, with their sum,
     // least and most over the window's cycles, and ARs accepted in the run
     longint mem_ars[NUM_SLICES];
@@ -42,6 +49,9 @@
         foreach (probe_retries[s][c]) begin
           probe_retries[s][c] = 0;
           probe_grants[s][c]  = 0;
+          wait_run[s][c]      = 0;
+          wait_longest[s][c]  = 0;
+          wait_most[s][c]     = 0;
         end
       end
     endfunction
@@ -76,6 +86,17 @@
           lhn_dat_t beat;
           beat = vif.hn_rn_dat;
           probe_beats[int'(beat.htid[HTID_WIDTH-1-:SLICE_ID_WIDTH])]++;
+        end
+      end
+
+      // Retried requests waiting for their grants at the end of the cycle
+      if (in_window) begin
+        foreach (wait_run[s, c]) begin
+          longint waiting;
+          waiting = run_retries[s][c] - run_grants[s][c];
+          if (waiting > wait_most[s][c]) wait_most[s][c] = waiting;
+          wait_run[s][c] = (waiting > 0) ? wait_run[s][c] + 1 : 0;
+          if (wait_run[s][c] > wait_longest[s][c]) wait_longest[s][c] = wait_run[s][c];
         end
       end
 
@@ -227,21 +248,46 @@
       return ((lhn_laddr_t'(port) + 1) << 24) + lhn_laddr_t'(port * 131) + lhn_laddr_t'(n);
     endfunction
 
-    // Every requester reads lines that no cache holds, keeping depth reads
-    // outstanding, and evicts each with EVICT once its read has ended. The
-    // memory answers every read 72 cycles (150 ns) after its AR with ready
-    // held high. Steady state is the window of 4,000 cycles that begins
-    // 2,000 cycles after the first request, in which each slice must keep
-    // at least 36 memory reads in flight on average.
+    // Without +own_lines, every requester reads lines that no cache holds in
+    // sequence, keeping depth reads outstanding, and evicts each with EVICT
+    // once its read has ended. The memory answers every read 72 cycles
+    // (150 ns) after its AR. The window of 4,000 cycles begins 2,000 cycles
+    // after the first request, and each slice must keep at least 36 memory
+    // reads in flight on average in it.
+    //
+    // With +own_lines=n, every requester owns n lines at random addresses,
+    // a quarter of them in each slice and none shared with another
+    // requester. In every cycle it picks two of them at random, sends EVICT
+    // for one held in E and RD_SHARED for one not held while fewer than
+    // depth of its RD_SHARED are outstanding, and its resends wait behind
+    // its earlier new requests. The memory answers every read 70 to 74
+    // cycles after its AR. Every ready is high. The window of 2,500 cycles
+    // begins 800 cycles after the first request. Each slice must keep at
+    // least 24.6 memory reads in flight on average, and DAT out must carry
+    // at least 2.67 beats per cycle in all, rounded to two decimals.
+    //
+    // A class in retry must leave it once its waiting requests have been
+    // granted. The requests of a class waiting for their grants are its
+    // RETRY less its CRD_GRANT seen at the ports. Every slice and class must
+    // have a cycle with none waiting in every span of 500 cycles of the
+    // window, that is, no run of 500 or more window cycles with some
+    // waiting. At 72 cycles a read, 500 cycles are about seven turns of an
+    // entry, ample for a class that drains.
     task bw_mem_stream();
+      int depth;
+      int own_lines;
+      depth = load_depth();
+      if ($value$plusargs("own_lines=%d", own_lines)) bw_mem_random(depth, own_lines);
+      else bw_mem_sequential(depth);
+    endtask
+
+    task bw_mem_sequential(int depth);
       lhn_rn_op   reads[NUM_REQ_PORTS][$];
       lhn_laddr_t held[NUM_REQ_PORTS][$];
       longint     next[NUM_REQ_PORTS];
       longint     warmup;
       longint     window;
       longint     start_beats;
-      int         depth;
-      depth  = load_depth();
       warmup = 2000;
       window = 4000;
       probe_reset(lhn_clock::now + warmup, window);
@@ -285,6 +331,96 @@
       foreach (mem_reads_sum[s]) begin
         target($sformatf("bw_mem_stream_slice%0d_reads_in_flight", s), mem_reads_mean(s), 36.0, 1'b1);
       end
+    endtask
+
+    task bw_mem_random(int depth, int own_lines);
+      lhn_laddr_t own[NUM_REQ_PORTS][$];
+      bit         used[lhn_laddr_t];
+      lhn_rn_op   reads[NUM_REQ_PORTS][$];
+      longint     warmup;
+      longint     window;
+      longint     start_beats;
+      real        beats;
+      string      tname;
+      string      missed[$];
+      tname  = $sformatf("bw_mem_stream_d%0d", depth);
+      warmup = 800;
+      window = 2500;
+      if (own_lines < NUM_SLICES) fail($sformatf("+own_lines=%0d leaves a slice without lines", own_lines));
+      if (!cfg.resend_behind_new) fail("the requesters must queue their resends behind their new requests");
+
+      // Own lines, dealt to the slices in turn
+      foreach (own[p]) begin
+        for (int i = 0; i < own_lines; i++) begin
+          lhn_laddr_t line;
+          do begin
+            line = lhn_make_line(i % NUM_SLICES, 14'(rng.below(1 << 14)), 28'h0100000 + 28'(rng.below(1 << 20)));
+          end while (used.exists(line));
+          used[line] = 1'b1;
+          own[p].push_back(line);
+        end
+      end
+
+      probe_reset(lhn_clock::now + warmup, window);
+      fork
+        probe_run();
+      join_none
+      for (longint cycle = 0; cycle < warmup + window; cycle++) begin
+        if (cycle == warmup) start_beats = env.mon.dato_total;
+        foreach (own[p]) begin
+          for (int k = 0; k < reads[p].size(); ) begin
+            if (reads[p][k].done) reads[p].delete(k);
+            else k++;
+          end
+
+          // Two picks, each acting on its line's state
+          for (int pick = 0; pick < 2; pick++) begin
+            lhn_laddr_t  line;
+            lhn_cstate_e state;
+            lhn_rn_op    o;
+            line = own[p][rng.below(own[p].size())];
+            if (env.rn[p].by_line.exists(line)) continue;
+            state = env.rn[p].state_of(line);
+            if (state == CS_E) begin
+              void'(env.rn[p].issue(OP_EVICT, line));
+            end else if (state == CS_I && reads[p].size() < depth) begin
+              o = env.rn[p].issue(OP_RD_SHARED, line);
+              if (o != null) reads[p].push_back(o);
+            end
+          end
+        end
+        env.wait_cycles(1);
+      end
+      beats = real'(env.mon.dato_total - start_beats) / real'(window);
+
+      // Figures
+      probe_report(tname);
+      foreach (wait_longest[s]) begin
+        $display("%0s slice %0d: RETRY %0d CRD_GRANT %0d in the run", tname, s,
+                 run_retries[s][CLASS_GENERAL] + run_retries[s][CLASS_EVICT],
+                 run_grants[s][CLASS_GENERAL] + run_grants[s][CLASS_EVICT]);
+        foreach (wait_longest[s][c]) begin
+          $display("%0s slice %0d class %0s: at most %0d retried requests waiting, longest run with some waiting %0d cycles",
+                   tname, s, (c == int'(CLASS_GENERAL)) ? "GENERAL" : "EVICT", wait_most[s][c], wait_longest[s][c]);
+        end
+      end
+      $display("%0s: %0.4f DAT out beats per cycle in all", tname, beats);
+
+      // Checks, every one printed before the first miss stops the run
+      foreach (wait_longest[s, c]) begin
+        string figure;
+        figure = $sformatf("%0s_slice%0d_%0s_retry_run", tname, s, (c == int'(CLASS_GENERAL)) ? "general" : "evict");
+        if (!target_met(figure, real'(wait_longest[s][c]), 499.0, 1'b0)) missed.push_back(figure);
+      end
+      foreach (mem_reads_sum[s]) begin
+        string figure;
+        figure = $sformatf("%0s_slice%0d_reads_in_flight", tname, s);
+        if (!target_met(figure, mem_reads_mean(s), 24.6, 1'b1)) missed.push_back(figure);
+      end
+      if (!target_met({tname, "_dat_out_beats"}, real'(longint'(beats * 100.0)) / 100.0, 2.67, 1'b1)) begin
+        missed.push_back({tname, "_dat_out_beats"});
+      end
+      foreach (missed[k]) fail($sformatf("target %0s missed", missed[k]));
     endtask
 
     // -------------------------------------------------------------------------
