@@ -568,6 +568,17 @@ The register and RAS tests are given in the following table.
        hit into a memory read, and a double-bit data word is read poisoned.
        The block is reset after each SF or tag double-bit case.
      - passes
+   * - inj_cancel_data
+     - An SLC data arming with DOUBLE 0 and 1 is cancelled with ARM = 0 in
+       each slice, after which a whole-line write to the slice and a read
+       of it from another port must leave ERR_STATUS, every ERR_COUNT and
+       the data captures at zero and return the written data without
+       poison. In each slice a cancelled data arming is then followed by an
+       SF arming (slices 0 and 2) or a tag arming (slices 1 and 3), which
+       must be made on the next write of its array and logged as a
+       corrected error of that slice with syndrome 0x07, with no data
+       class logged, and a data write and read after it must stay clean.
+     - fails
    * - reg_capture_hold
      - A MEM_READ capture holds the first error through a second event and
        writes of the other status bits and of the counter, and is loaded

@@ -316,6 +316,150 @@
     endtask
 
     // -------------------------------------------------------------------------
+    // Cancelled data injection
+    // -------------------------------------------------------------------------
+
+    // Line k of case index in one slice, lines 0 and 1 in one SF set
+    function lhn_laddr_t cancel_line(int index, int slice, int k);
+      return lhn_make_line(slice, {3'b000, 11'h340 + 11'(index)}, 28'h1A00 + 28'(4 * index + k));
+    endfunction
+
+    // Port 0 writes a whole line and port 1 reads it back, which must return
+    // the written data without poison
+    task write_read_clean(lhn_laddr_t line, string what, ref int flaws);
+      lhn_rn_op  o;
+      lhn_line_t data;
+      data = rng.line();
+      o    = env.rn[0].issue_write(line, 1'b1, data, '1);
+      env.wait_op(o);
+      run_op(1, OP_RD_SHARED, line, o);
+      $display("inj_cancel_data: %0s: read of %0s returned poison %02b resp_err %02b, data %0s", what,
+               lhn_addr_str(line), o.rpoison, o.rerr, (o.rdata == data) ? "as written" : "not as written");
+      if (o.rpoison != 0 || o.rerr != 0 || o.rdata != data) flaws++;
+      release_line(line);
+    endtask
+
+    // ERR_STATUS, every ERR_COUNT and the data captures against the logged
+    // classes expected, after which all of them are cleared
+    task expect_logged(bit [31:0] status_expected, string what, ref int flaws);
+      bit [31:0] status;
+      bit [31:0] count;
+      bit [31:0] regs[4];
+      settle();
+      read_reg(REG_ERR_STATUS, status);
+      $display("inj_cancel_data: %0s: ERR_STATUS %08h, expected %08h", what, status, status_expected);
+      if (status != status_expected) flaws++;
+      for (int cls = 0; cls < int'(NUM_ERR_CLASSES); cls++) begin
+        read_reg(err_count(cls), count);
+        if ((count != 0) != status_expected[cls]) begin
+          $display("inj_cancel_data: %0s: ERR_COUNT[%0d] is %0d", what, cls, count);
+          flaws++;
+        end
+      end
+      for (int cls = int'(ERR_DATA_CORR); cls <= int'(ERR_DATA_UNCORR); cls++) begin
+        read_capture(cls, regs);
+        if (regs[3][31] != status_expected[cls]) begin
+          $display("inj_cancel_data: %0s: CAPTURE_INFO[%0d] is %08h", what, cls, regs[3]);
+          flaws++;
+        end
+      end
+      write_reg(REG_ERR_STATUS, StatusMask);
+      for (int cls = 0; cls < int'(NUM_ERR_CLASSES); cls++) write_reg(err_count(cls), 32'h0);
+    endtask
+
+    // A data-array injection armed and then cancelled with ARM = 0 is never
+    // made: for each DOUBLE and slice, a whole-line write to the slice and a
+    // read of it from another port log nothing and return the data written.
+    // Then, in each slice, a cancelled data arming is followed by an SF
+    // (even slices) or tag (odd slices) arming, which is made on the next
+    // write of its array and logged as a corrected error with syndrome 0x07,
+    // and a data write and read after it stay clean.
+    task inj_cancel_data();
+      bit [31:0] value;
+      int        flaws;
+      int        case_flaws;
+      int        index;
+      string     what;
+      flaws = 0;
+      index = 0;
+      expect_logged(32'h0, "after initialization", flaws);
+
+      for (int double_bit = 0; double_bit < 2; double_bit++) begin
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          case_flaws = 0;
+          what = $sformatf("DOUBLE %0d slice %0d cancelled", double_bit, s);
+          write_reg(REG_INJ_CTRL, inj_ctrl(1'b1, 2, 1'(double_bit), 4'(1 << s)));
+          expect_inj(inj_status(2, 1'(double_bit), 4'(1 << s), 4'(1 << s)), $sformatf("%0s: armed", what));
+          env.wait_cycles(4);
+          write_reg(REG_INJ_CTRL, inj_ctrl(1'b0, 2, 1'(double_bit), 4'(1 << s)));
+          expect_inj(inj_status(2, 1'(double_bit), 4'(1 << s), 4'h0), $sformatf("%0s: cancelled", what));
+          write_read_clean(cancel_line(index, s, 0), what, case_flaws);
+          expect_logged(32'h0, what, case_flaws);
+          expect_inj(inj_status(2, 1'(double_bit), 4'(1 << s), 4'h0), $sformatf("%0s: after the write", what));
+          $display("inj_cancel_data: %0s: %0s", what, (case_flaws == 0) ? "clean" : "FLAWED");
+          flaws += case_flaws;
+          index++;
+        end
+      end
+
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        lhn_laddr_t lines[2];
+        lhn_laddr_t data_line;
+        int         array;
+        int         cls;
+        bit [31:0]  regs[4];
+        foreach (lines[k]) lines[k] = cancel_line(index, s, k);
+        data_line  = cancel_line(index + 16, s, 0);
+        array      = s % 2;
+        cls        = ecc_class(array, 1'b0);
+        case_flaws = 0;
+        what       = $sformatf("slice %0d data cancelled then %0s armed", s, (array == 0) ? "SF" : "tag");
+
+        // The tag case's line is read before any arming, so that only its
+        // WB_CLEAN writes the tags
+        if (array == 1) begin
+          do_op(1, OP_RD_SHARED, lines[0]);
+          settle();
+        end
+        write_reg(REG_INJ_CTRL, inj_ctrl(1'b1, 2, 1'b1, 4'(1 << s)));
+        env.wait_cycles(4);
+        write_reg(REG_INJ_CTRL, inj_ctrl(1'b0, 2, 1'b1, 4'(1 << s)));
+        expect_inj(inj_status(2, 1'b1, 4'(1 << s), 4'h0), $sformatf("%0s: data cancelled", what));
+        write_reg(REG_INJ_CTRL, inj_ctrl(1'b1, array, 1'b0, 4'(1 << s)));
+        expect_inj(inj_status(array, 1'b0, 4'(1 << s), 4'(1 << s)), $sformatf("%0s: armed", what));
+
+        // The arming is made and logged as specified. The corrected entry
+        // is counted again by every later pass that reads its set, so the
+        // data line lies in other sets.
+        if (array == 0) begin
+          do_op(4, OP_RD_SHARED, lines[0]);
+          await_pending(array, 1'b0, 4'(1 << s), 4'h0, $sformatf("%0s: SF write", what));
+          do_op(5, OP_RD_SHARED, lines[1]);
+        end else begin
+          case_row("E2", 1, OP_WB_CLEAN, lines[0]);
+          await_pending(array, 1'b0, 4'(1 << s), 4'h0, $sformatf("%0s: tag write", what));
+          do_op(4, OP_RD_SHARED, lines[0]);
+        end
+        settle();
+        read_capture(cls, regs);
+        $display("inj_cancel_data: %0s: capture LOC %08h INFO %08h", what, regs[2], regs[3]);
+        check(regs[3][31] && int'(regs[2][17:16]) == s && regs[3][7:0] == InjectSingleSyndrome,
+              $sformatf("%0s: class %0d captured LOC %08h INFO %08h, expected slice %0d syndrome %02h", what, cls,
+                        regs[2], regs[3], s, InjectSingleSyndrome));
+        foreach (lines[k]) release_line(lines[k]);
+        expect_logged(32'(1) << cls, what, case_flaws);
+
+        // Data stays clean
+        write_read_clean(data_line, what, case_flaws);
+        expect_logged(32'h0, {what, ", data"}, case_flaws);
+        $display("inj_cancel_data: %0s: %0s", what, (case_flaws == 0) ? "clean" : "FLAWED");
+        flaws += case_flaws;
+        index++;
+      end
+      check(flaws == 0, $sformatf("%0d flaws after cancelled data injections", flaws));
+    endtask
+
+    // -------------------------------------------------------------------------
     // Interrupt
     // -------------------------------------------------------------------------
 
