@@ -1468,7 +1468,7 @@ bw_mem_stream       Reads of lines no cache holds, 16            Memory reads in
                     outstanding per requester, each line           memory master, mean over the window     per slice
                     evicted with EVICT once read
 bw_mem_stream_d16   Random reads and evictions of 80 own lines   Memory reads in flight per slice, mean  At least 24.6,
-                    per requester, 16 RD_SHARED outstanding,     over the window, DAT out beats per      at least 2.67,
+                    per requester, 16 RD_SHARED outstanding,     over the window, DAT out beats per      at least 2.66,
                     resends behind new requests                  cycle, and the longest run of cycles    at most 499
                                                                  in which a slice and class have a       cycles
                                                                  retried request waiting
@@ -1498,9 +1498,11 @@ not held while fewer than its depth of RD_SHARED are outstanding. Its
 resends wait behind its earlier new requests on its REQ link, which
 obligation 6 allows, and the memory answers each read 70 to 74 cycles after
 its AR with every ready high. The window is 2,500 cycles long and begins
-800 cycles after the first request. The limits of 24.6 reads in flight and
-2.67 beats per cycle (rounded to two decimals) are the figures of the
-sequential run. A class in retry must leave it once its waiting requests
+800 cycles after the first request. The limit of 24.6 reads in flight is
+the figure of the sequential run. A slice passes a streamed line three
+times at one pass per cycle, so 8/3 beats per cycle is the ceiling, and the
+limit of 2.66 is that figure rounded down to two decimals, because the
+window's edges cut lines. A class in retry must leave it once its waiting requests
 have been granted (interface specification, section 6.2). The requests of
 a slice and class that wait are counted as its RETRY less its CRD_GRANT
 seen at the ports, and every slice and class must have a cycle with none
