@@ -159,8 +159,8 @@ each.
        completion pass besides those with snoops that leave no holder and
        the forwarded reads. The error class tests therefore accept either
        of two candidate readers for the capture's ADDR and PORT. The
-       specification leaves free which SLC way a line takes, so the SLC way
-       of a capture is checked only against other fields. rand_errors
+       reference model does not keep the SLC's pseudo-LRU state, so the SLC
+       way of a capture is checked only against other fields. rand_errors
        bounds the counts of SF and tag injections from below only, because
        a corrected entry is counted on every pass that reads its set until
        its way is written. It bounds DATA_UNCORR from below by the double-bit
@@ -207,8 +207,9 @@ each.
        passes included. It accepts either candidate reader in the SF and tag
        captures, because the specification does not say whether the
        writer's own row makes a completion pass (issue 5), and leaves the
-       SLC way of tag and data captures unchecked, because the way a line
-       takes is free. After a double-bit SF or tag injection it runs one
+       SLC way of tag and data captures unchecked, because the reference
+       model does not keep the pseudo-LRU state that chooses it. After a
+       double-bit SF or tag injection it runs one
        read of the lost line and then resets the block, as the
        specification requires. reg_irq checks ``hn_irq`` exactly one cycle
        after each register write, but after an event only within the 16
