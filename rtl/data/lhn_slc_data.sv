@@ -191,6 +191,7 @@ module lhn_slc_data
   logic        [     DATA_WIDTH-1:0]                       d_data_q;
   logic        [ WORDS_PER_BEAT-1:0]                       d_bad_q;
   logic                                                    inject_armed_q;
+  logic                                                    inject_ready;
   logic                                                    inject_double_q;
 
   assign request_row = row_of(pipe_da_req.set[SLC_SET_WIDTH-1:BANK_WIDTH], pipe_da_req.way, 1'b0);
@@ -370,8 +371,8 @@ module lhn_slc_data
     assign write_lanes      = merge ? '1 : write_head[bank].full;
 
     // Only the lowest written lane is corrupted
-    assign inject_hit[bank] = inject_armed_q && write_pop[bank] && (write_lanes != '0);
-    assign inject_lane      = inject_armed_q ? (write_lanes & (~write_lanes + 1'b1)) : '0;
+    assign inject_hit[bank] = inject_ready && write_pop[bank] && (write_lanes != '0);
+    assign inject_lane      = inject_ready ? (write_lanes & (~write_lanes + 1'b1)) : '0;
 
     lhn_slc_data_code u_code (
         .merge        (merge),
@@ -788,6 +789,11 @@ module lhn_slc_data
   assign inject_arm     = inject_request && !inject_request_q;
   assign inject_now     = inject_hit != '0;
 
+  // Armed only while PENDING is set. A cancel, or an arming of another array or slice, clears
+  // PENDING without a done, so the arming is dropped with it, and a write in the cycle that
+  // PENDING falls is already clean.
+  assign inject_ready   = inject_armed_q && inject_request;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inject_request_q <= 1'b0;
@@ -800,7 +806,7 @@ module lhn_slc_data
       if (inject_arm) begin
         inject_armed_q  <= 1'b1;
         inject_double_q <= cfg_da_cfg.inj_double;
-      end else if (inject_now) begin
+      end else if (inject_now || !inject_request) begin
         inject_armed_q <= 1'b0;
       end
     end

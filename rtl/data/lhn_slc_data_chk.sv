@@ -42,7 +42,9 @@ module lhn_slc_data_chk
     input logic                            rmw_back,
     input logic          [ BANK_WIDTH-1:0] d_bank_q,
     input logic                            c_to_port,
-    input logic                            out_full
+    input logic                            out_full,
+    input logic                            inject_request,
+    input logic                            da_cfg_inj_done
 );
 
   // ---------------------------------------------------------------------------
@@ -202,6 +204,10 @@ module lhn_slc_data_chk
   assert property (da_trk_wr_done_valid |-> write_done_due_q[da_trk_wr_done_entry])
   else $error("lhn_slc_data write done for entry %0d without its line", da_trk_wr_done_entry);
 
+  a_inject_while_pending :
+  assert property (da_cfg_inj_done |-> $past(inject_request))
+  else $error("lhn_slc_data injection made without its PENDING bit");
+
 endmodule
 
 bind lhn_slc_data lhn_slc_data_chk u_lhn_slc_data_chk (
@@ -241,5 +247,7 @@ bind lhn_slc_data lhn_slc_data_chk u_lhn_slc_data_chk (
     .rmw_back            (rmw_back),
     .d_bank_q            (d_bank_q),
     .c_to_port           (c_to_port),
-    .out_full            (out_full)
+    .out_full            (out_full),
+    .inject_request      (inject_request),
+    .da_cfg_inj_done     (da_cfg_inj_done)
 );

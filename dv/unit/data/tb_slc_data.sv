@@ -1216,10 +1216,10 @@ module tb_slc_data;
       cfg.inj_double <= double;
       step(1'b0, 1'b0, -1);
       step(1'b0, 1'b0, -1);
-      cfg.inj_arm <= 1'b0;
       write_line_now(line, mode);
       clean_write = 1'b0;
       drain();
+      cfg.inj_arm <= 1'b0;
 
       // The lowest lane written by the first beat takes the error
       row  = row_of(line_set[line], line_way[line], 1'b0);
