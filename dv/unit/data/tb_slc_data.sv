@@ -564,6 +564,7 @@ module tb_slc_data;
   logic           [  BE_WIDTH-1:0] first_beat_cover;
   logic           [  BE_WIDTH-1:0] second_beat_cover;
   bit                              inject_seen;
+  bit                              data_armed_before;
   bit                              clean_write;
   bit                              poison_word0;
   bit                              ignore_events;
@@ -575,12 +576,13 @@ module tb_slc_data;
   logic                            sweep_poison;
 
   initial begin
-    inject_seen     = 1'b0;
-    clean_write     = 1'b0;
-    poison_word0    = 1'b0;
-    ignore_events   = 1'b0;
-    read_force_line = -1;
-    sweep_active    = 1'b0;
+    inject_seen       = 1'b0;
+    data_armed_before = 1'b0;
+    clean_write       = 1'b0;
+    poison_word0      = 1'b0;
+    ignore_events     = 1'b0;
+    read_force_line   = -1;
+    sweep_active      = 1'b0;
     if (!$value$plusargs("poison_flip=%d", poison_flip)) poison_flip = 0;
   end
 
@@ -590,6 +592,12 @@ module tb_slc_data;
       else second_beat_cover <= trk_da_wr.data.valid | trk_da_wr.data.written;
     end
     if (da_cfg_inj_done) inject_seen <= 1'b1;
+  end
+
+  // Done follows the injection by a cycle, which must have seen the data array armed
+  always @(posedge clk) begin
+    if (rst_n && da_cfg_inj_done && !data_armed_before) fail("injection made while unarmed");
+    data_armed_before <= cfg.inj_arm && (cfg.inj_array == INJ_DATA);
   end
 
   // Write sequencer state: the line being written and its next beat
@@ -1089,6 +1097,86 @@ module tb_slc_data;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Cancelled injections
+  // ---------------------------------------------------------------------------
+
+  task automatic read_back(input int line);
+    int unsigned reads_before;
+    read_force_line = line;
+    reads_before    = reads_issued;
+    while (reads_issued == reads_before) step(1'b1, 1'b0, -1);
+    read_force_line = -1;
+    drain();
+  endtask
+
+  // An arming that falls before the line is written makes no injection, and
+  // neither does one that first moves to the SF, as a later arming of the
+  // slice does. The line then reads back clean.
+  task automatic cancelled_injections();
+    for (int round = 0; round < 8; round++) begin
+      int line;
+      line        = below(Lines);
+      clean_write = 1'b1;
+      cfg.inj_arm    <= 1'b1;
+      cfg.inj_array  <= INJ_DATA;
+      cfg.inj_double <= 1'(round % 2);
+      repeat (2 + below(4)) step(1'b0, 1'b0, -1);
+      if (round >= 4) begin
+        cfg.inj_array <= INJ_SF;
+        repeat (1 + below(4)) step(1'b0, 1'b0, -1);
+      end
+      cfg.inj_arm <= 1'b0;
+      step(1'b0, 1'b0, -1);
+      write_line_now(line, 0);
+      clean_write = 1'b0;
+      drain();
+      if (inject_seen) begin
+        fail($sformatf("cancelled %0s injection made", (round >= 4) ? "moved" : "disarmed"));
+      end
+      inject_seen = 1'b0;
+      read_back(line);
+    end
+    $display("tb_slc_data: 8 cancelled injections, 4 of them moved to the SF first");
+  endtask
+
+  // The arming falls 0 to 11 cycles after a whole-line write starts. Lane 0
+  // of beat 0 takes the error only if that beat took its stage register while
+  // the arming was seen, which the done monitor checks.
+  task automatic injection_cut_short();
+    int made;
+    made = 0;
+    for (int round = 0; round < 48; round++) begin
+      int line;
+      int row;
+      bit double;
+      line        = below(Lines);
+      double      = chance(50);
+      clean_write = 1'b1;
+      cfg.inj_arm    <= 1'b1;
+      cfg.inj_array  <= INJ_DATA;
+      cfg.inj_double <= double;
+      step(1'b0, 1'b0, -1);
+      step(1'b0, 1'b0, -1);
+      write_mode = 0;
+      start_write(line, free_id(), 0);
+      repeat (round % 12) step(1'b0, 1'b0, -1);
+      cfg.inj_arm <= 1'b0;
+      while (write_id >= 0 || trk_da_wr_valid) step(1'b0, 1'b0, -1);
+      clean_write = 1'b0;
+      drain();
+      if (inject_seen) begin
+        row = row_of(line_set[line], line_way[line], 1'b0);
+        model_inject[row][0] = double ? INJ_DOUBLE : INJ_SINGLE;
+        made++;
+      end
+      inject_seen = 1'b0;
+      read_back(line);
+    end
+    $display("tb_slc_data: arming dropped 0 to 11 cycles into 48 line writes, %0d corrupted", made);
+    if ((made == 0) || (made == 48)) fail("the arming never fell both before and after a write");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
 
@@ -1269,6 +1357,8 @@ module tb_slc_data;
     end
 
     drain();
+    cancelled_injections();
+    injection_cut_short();
     if (event_expect.size() != 0)
       fail($sformatf("%0d expected events never seen", event_expect.size()));
 
