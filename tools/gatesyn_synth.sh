@@ -13,6 +13,8 @@ top=${TOP:-lhn_top}
 params=${PARAMS:-}
 threads=${SYNTH_THREADS:-2}
 stages=${SYNTH_STAGES:-}
+# The constraints choose each port budget by the unit
+export DESIGN_NAME=$top
 time_limit=${SYNTH_TIME_LIMIT:-5400}
 sdc=syn/lhn.sdc
 out=build/synth/$top
