@@ -27,6 +27,8 @@ export DESIGN_NICKNAME     = $(DESIGN_NAME)
 export SYNTH_NETLIST_FILES = $(repo_root)/build/synth/$(DESIGN_NAME)/$(DESIGN_NAME).v
 export VERILOG_FILES       = $(SYNTH_NETLIST_FILES)
 export SDC_FILE            = $(repo_root)/syn/lhn.sdc
+# The flow reads a copy of the SDC, which finds its port shares here
+export LHN_SYN_DIR         = $(repo_root)/syn
 
 # -----------------------------------------------------------------------------
 # Corners

@@ -21,18 +21,39 @@ set_clock_uncertainty -hold  10.0 [get_clocks clk]
 # Port budgets
 # -----------------------------------------------------------------------------
 
-# Fractions of the period taken outside the block, at every port but clk
-#   input  max  0.30   logic of the sending block
-#   input  min  0.05   clock-to-output and shortest wire of the sending block
-#   output max  0.30   logic and setup of the receiving block
-#   output min -0.02   hold of the receiving block
-set input_max_share   0.30
-set input_min_share   0.05
-set output_max_share  0.30
+# Hold between units composes when the receiver assumes no change before the
+# sender has held its outputs, so the minimum shares are equal and opposite
+set input_min_share   0.02
 set output_min_share -0.02
+
+# Maximum delays split one period between sender and receiver at each
+# signal's arrival share (port_shares.tcl). An input is due at its share of
+# the period, and an output leaves the rest to its receiver. The setup
+# uncertainty charged on both sides is the margin for the wire between.
+# The flow reads a copy of this file, so the layout settings name the folder.
+if {[info exists ::env(LHN_SYN_DIR)]} {
+  set syn_dir $::env(LHN_SYN_DIR)
+} else {
+  set syn_dir [file dirname [info script]]
+}
+source [file join $syn_dir port_shares.tcl]
+if {![info exists ::env(DESIGN_NAME)]} {
+  error "lhn.sdc: DESIGN_NAME names no unit, so no port share can be chosen"
+}
+set unit $::env(DESIGN_NAME)
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
+
+# Ports grouped by share
+set input_groups [dict create]
+foreach port $data_inputs {
+  dict lappend input_groups [port_share $unit [get_full_name $port]] $port
+}
+set output_groups [dict create]
+foreach port $data_outputs {
+  dict lappend output_groups [port_share $unit [get_full_name $port]] $port
+}
 
 # In the full top the sender and the receiver of a port hang on the same clock
 # tree, so a budget counts from the clock edge at the unit's registers, not at
@@ -46,9 +67,13 @@ if {[info exists ::port_reference_pin]} {
   set reference_args [list -reference_pin [get_pins $::port_reference_pin]]
 }
 
-set_input_delay  -max [expr {$clock_period * $input_max_share}]  -clock clk {*}$reference_args $data_inputs
-set_input_delay  -min [expr {$clock_period * $input_min_share}]  -clock clk {*}$reference_args $data_inputs
-set_output_delay -max [expr {$clock_period * $output_max_share}] -clock clk {*}$reference_args $data_outputs
+dict for {share ports} $input_groups {
+  set_input_delay -max [expr {$clock_period * $share}] -clock clk {*}$reference_args $ports
+}
+set_input_delay -min [expr {$clock_period * $input_min_share}] -clock clk {*}$reference_args $data_inputs
+dict for {share ports} $output_groups {
+  set_output_delay -max [expr {$clock_period * (1.0 - $share)}] -clock clk {*}$reference_args $ports
+}
 set_output_delay -min [expr {$clock_period * $output_min_share}] -clock clk {*}$reference_args $data_outputs
 
 # rst_n is asserted asynchronously. At a unit top it stands for the output of
