@@ -86,6 +86,9 @@ ifeq ($(DESIGN_NAME),lhn_cfg_ras)
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif
 
+# Every unit's feedthroughs are checked against the port shares
+export POST_FLOORPLAN_TCL  = $(repo_root)/syn/share_check.tcl
+
 # The data array's reset net spans its macro banks and is buffered as a tree
 ifeq ($(DESIGN_NAME),lhn_slc_data)
 export PRE_FLOORPLAN_TCL   = $(repo_root)/syn/fanout_limit.tcl
