@@ -11,9 +11,9 @@
 # signals in two units. The first entry that matches counts, and a port that
 # matches none takes the default.
 
-set port_share_default 0.50
+set ::port_share_default 0.50
 
-set port_shares {
+set ::port_shares {
   strap_*                     0.00
   rst_n                       0.30
 
