@@ -92,14 +92,14 @@ set ::port_shares {
   trk_da_wr                   0.45
   da_trk_wr_ready             0.75
 
-  pipe_trk_busy               0.32
-  pipe_maint_busy             0.32
-  lhn_pipe/trk_pipe_pass_valid 0.62
-  lhn_pipe/trk_pipe_pass      0.62
+  pipe_trk_busy               0.35
+  pipe_maint_busy             0.35
+  lhn_pipe/trk_pipe_pass_valid 0.64
+  lhn_pipe/trk_pipe_pass      0.64
   trk_pipe_pass_valid         0.30
-  maint_trk_stall             0.58
-  maint_pipe_pass_valid       0.58
-  maint_trk_pass_valid        0.58
+  maint_trk_stall             0.60
+  maint_pipe_pass_valid       0.60
+  maint_trk_pass_valid        0.60
   maint_pipe_pass             0.20
   maint_trk_pass_set          0.20
   maint_trk_req_valid         0.20
