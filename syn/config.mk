@@ -27,6 +27,8 @@ export DESIGN_NICKNAME     = $(DESIGN_NAME)
 export SYNTH_NETLIST_FILES = $(repo_root)/build/synth/$(DESIGN_NAME)/$(DESIGN_NAME).v
 export VERILOG_FILES       = $(SYNTH_NETLIST_FILES)
 export SDC_FILE            = $(repo_root)/syn/lhn.sdc
+# The flow reads a copy of the SDC, which finds its port shares here
+export LHN_SYN_DIR         = $(repo_root)/syn
 
 # -----------------------------------------------------------------------------
 # Corners
@@ -83,6 +85,9 @@ endif
 ifeq ($(DESIGN_NAME),lhn_cfg_ras)
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 endif
+
+# Every unit's feedthroughs are checked against the port shares
+export POST_FLOORPLAN_TCL  = $(repo_root)/syn/share_check.tcl
 
 # The data array's reset net spans its macro banks and is buffered as a tree
 ifeq ($(DESIGN_NAME),lhn_slc_data)
