@@ -166,6 +166,7 @@ module lhn_tracker
   logic              [    NUM_CLASSES-1:0][ENTRY_WIDTH-1:0] link_head_entry;
   logic              [    NUM_CLASSES-1:0]                  link_pop;
   logic              [    NUM_ENTRIES-1:0]                  reserve_en;
+  logic              [    NUM_CLASSES-1:0]                  reserve_full;
   lhn_trk_retry_id_t                                        reserve_id;
   lhn_retry_class_e                                         reserve_class;
   logic                                                     retry_push_valid;
@@ -355,6 +356,7 @@ module lhn_tracker
       .retry_queued        (retry_queued),
       .retry_line_pending  (retry_line_pending),
       .retry_granted       (retry_granted),
+      .reserve_full        (reserve_full),
       .hold_claim          (hold_claim),
       .hold_general        (hold_general),
       .retry_push_valid    (retry_push_valid),
@@ -404,6 +406,7 @@ module lhn_tracker
       .retry_queued      (retry_queued),
       .retry_line_pending(retry_line_pending),
       .retry_granted     (retry_granted),
+      .reserve_full      (reserve_full),
       .hold_claim        (hold_claim),
       .hold_general      (hold_general),
       .reserve_en        (reserve_en),

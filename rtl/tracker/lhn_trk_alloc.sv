@@ -44,6 +44,7 @@ module lhn_trk_alloc
     input  logic              [NUM_CLASSES-1:0]                  retry_queued,
     input  logic                                                 retry_line_pending,
     input  logic              [NUM_CLASSES-1:0]                  retry_granted,
+    input  logic              [NUM_CLASSES-1:0]                  reserve_full,
     output logic              [NUM_CLASSES-1:0]                  hold_claim,
     output logic                                                 hold_general,
     output logic                                                 retry_push_valid,
@@ -152,6 +153,7 @@ module lhn_trk_alloc
   logic                                   window_q;
   lhn_trk_req_t                           maint_req;
   logic             [    NUM_ENTRIES-1:0] pick_general;
+  logic             [    NUM_ENTRIES-1:0] pick_borrow;
   logic             [    NUM_ENTRIES-1:0] pick_evict;
   logic             [    NUM_ENTRIES-1:0] pick_request;
   logic             [    NUM_ENTRIES-1:0] pick_binv;
@@ -236,12 +238,14 @@ module lhn_trk_alloc
     end
   end
 
-  // A grant takes its entry ahead of a request in the same cycle
+  // A grant takes its entry ahead of a request in the same cycle. An eviction
+  // borrows a general entry only while no general request waits for a grant.
   assign free_general = is_free & GENERAL_POOL & ~grant_reserve;
   assign free_evict   = is_free & EVICT_POOL & ~grant_reserve;
   assign free_binv    = is_free & BINV_POOL;
   assign pick_general = lowest(free_general);
-  assign pick_evict   = (|free_evict) ? lowest(free_evict) : pick_general;
+  assign pick_borrow  = retry_queued[CLASS_GENERAL] ? '0 : pick_general;
+  assign pick_evict   = (|free_evict) ? lowest(free_evict) : pick_borrow;
   assign pick_binv    = lowest(free_binv);
   assign free_maint   = is_free & MaintPool;
   assign pick_maint   = lowest(free_maint);
@@ -297,7 +301,7 @@ module lhn_trk_alloc
   // A retried request of the class not yet linked may be for this line
   assign a1_line_busy = retry_line_pending && retry_waiting[a1_class];
 
-  // Retried requests of the class wait for a grant, unless the held newcomer has its turn
+  // Retried requests of the class wait for a grant, unless the held newcomer claims
   assign a1_fifo_clear = !retry_queued[a1_class] || hold_claim[a1_class];
 
   assign hold_expired = (hold_count_q == HoldCountWidth'(HoldCycles));
@@ -407,10 +411,12 @@ module lhn_trk_alloc
 
   // A newcomer held for the backlog can find its line busy when the backlog
   // clears. It is retried in that cycle, so it must not claim the entry.
+  // The newcomer also claims without its turn while the class's reservation
+  // queue is full, because no grant can take the entry then.
   always_comb begin
     hold_claim = '0;
     if (a1_valid && held_q && !backlog_full_q && !a1_line_busy && link_free) begin
-      hold_claim[a1_class] = turn_q[a1_class];
+      hold_claim[a1_class] = turn_q[a1_class] || reserve_full[a1_class];
     end
   end
 
@@ -726,5 +732,6 @@ module lhn_trk_alloc
     return bank_block[bank_of(line)] ||
         (hold_valid && (line[SLC_SET_WIDTH-1:BANK_WIDTH] == hold_group));
   endfunction
+
 
 endmodule

@@ -8,8 +8,8 @@ module lhn_trk_grant
   import lhn_trk_pkg::*;
 #(
     parameter int unsigned RETRY_DEPTH = RETRY_FIFO_DEPTH,
-    parameter int unsigned LINK_DEPTH  = NUM_ENTRIES,
-    parameter int unsigned BUCKETS     = 256
+    parameter int unsigned LINK_DEPTH  = RESERVE_DEPTH,
+    parameter int unsigned BUCKETS     = RETRY_BUCKETS
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,6 +34,7 @@ module lhn_trk_grant
     output logic [NUM_CLASSES-1:0]                  retry_queued,
     output logic                                    retry_line_pending,
     output logic [NUM_CLASSES-1:0]                  retry_granted,
+    output logic [NUM_CLASSES-1:0]                  reserve_full,
 
     // A held newcomer's claim on the next free entry of its class
     input logic [NUM_CLASSES-1:0] hold_claim,
@@ -51,6 +52,7 @@ module lhn_trk_grant
 );
 
   localparam int unsigned LinkIndexWidth = (LINK_DEPTH > 1) ? $clog2(LINK_DEPTH) : 1;
+  localparam int unsigned LinkCountWidth = $clog2(LINK_DEPTH + 1);
   localparam logic [LinkIndexWidth-1:0] LastLinkIndex = LinkIndexWidth'(LINK_DEPTH - 1);
   localparam int unsigned BucketWidth = $clog2(BUCKETS);
   localparam int unsigned BucketCountWidth = 3;
@@ -63,39 +65,39 @@ module lhn_trk_grant
     logic [LinkIndexWidth-1:0] index;
   } lhn_trk_link_slot_t;
 
-  logic              [ NUM_CLASSES-1:0]                       fifo_push;
-  logic              [ NUM_CLASSES-1:0]                       fifo_pop;
-  logic              [ NUM_CLASSES-1:0]                       fifo_head_valid;
-  lhn_trk_retry_id_t [ NUM_CLASSES-1:0]                       fifo_head_id;
-  logic              [ NUM_CLASSES-1:0]                       fifo_empty;
+  logic              [  NUM_CLASSES-1:0]                                            fifo_push;
+  logic              [  NUM_CLASSES-1:0]                                            fifo_pop;
+  logic              [  NUM_CLASSES-1:0]                                            fifo_head_valid;
+  lhn_trk_retry_id_t [  NUM_CLASSES-1:0]                                            fifo_head_id;
+  logic              [  NUM_CLASSES-1:0]                                            fifo_empty;
 
-  logic              [ NUM_CLASSES-1:0]                       link_push;
-  logic              [ NUM_CLASSES-1:0]                       link_in_ready;
-  logic              [ NUM_CLASSES-1:0]                       link_out_valid;
-  logic              [ NUM_CLASSES-1:0][     ENTRY_WIDTH-1:0] link_out_entry;
-  logic              [ NUM_CLASSES-1:0]                       link_full;
-  logic              [ NUM_CLASSES-1:0]                       link_empty;
+  logic              [  NUM_CLASSES-1:0]                                            link_push;
+  logic              [  NUM_CLASSES-1:0]                                            link_in_ready;
+  logic              [  NUM_CLASSES-1:0]                                            link_out_valid;
+  logic              [  NUM_CLASSES-1:0][    ENTRY_WIDTH-1:0]                       link_out_entry;
+  logic              [  NUM_CLASSES-1:0]                                            link_empty;
 
-  logic              [ NUM_ENTRIES-1:0]                       is_free;
-  logic              [ NUM_ENTRIES-1:0]                       free_general;
-  logic              [ NUM_ENTRIES-1:0]                       evict_pool_free;
-  logic              [ NUM_CLASSES-1:0]                       class_ready;
-  logic              [ NUM_CLASSES-1:0]                       class_can;
-  logic                                                       turn_q;
-  lhn_retry_class_e                                           chosen;
-  logic              [ NUM_ENTRIES-1:0]                       chosen_entry;
-  logic              [ ENTRY_WIDTH-1:0]                       chosen_index;
-  logic                                                       granting;
+  logic              [  NUM_ENTRIES-1:0]                                            is_free;
+  logic              [  NUM_ENTRIES-1:0]                                            free_general;
+  logic              [  NUM_ENTRIES-1:0]                                            evict_pool_free;
+  logic              [  NUM_CLASSES-1:0]                                            class_ready;
+  logic              [  NUM_CLASSES-1:0]                                            class_can;
+  logic                                                                             turn_q;
+  lhn_retry_class_e                                                                 chosen;
+  logic              [  NUM_ENTRIES-1:0]                                            chosen_entry;
+  logic              [  ENTRY_WIDTH-1:0]                                            chosen_index;
+  logic                                                                             granting;
 
-  logic              [     BUCKETS-1:0][BucketCountWidth-1:0] bucket_count_q;
-  logic              [PendingWidth-1:0]                       pending_q;
-  logic                                                       pending_add;
-  logic                                                       pending_remove;
-  logic              [     BUCKETS-1:0]                       bucket_add;
-  logic              [     BUCKETS-1:0]                       bucket_remove;
-  logic              [ NUM_CLASSES-1:0]                       link_from_park;
-  logic              [ NUM_CLASSES-1:0][ LINE_ADDR_WIDTH-1:0] linked_line;
-  logic                                                       line_pending;
+  logic              [BUCKET_TABLES-1:0][        BUCKETS-1:0][BucketCountWidth-1:0] bucket_count_q;
+  logic              [ PendingWidth-1:0]                                            pending_q;
+  logic                                                                             pending_add;
+  logic                                                                             pending_remove;
+  logic              [BUCKET_TABLES-1:0][        BUCKETS-1:0]                       bucket_add;
+  logic              [BUCKET_TABLES-1:0][        BUCKETS-1:0]                       bucket_remove;
+  logic              [BUCKET_TABLES-1:0]                                            bucket_set;
+  logic              [  NUM_CLASSES-1:0]                                            link_from_park;
+  logic              [  NUM_CLASSES-1:0][LINE_ADDR_WIDTH-1:0]                       linked_line;
+  logic                                                                             line_pending;
 
   // ---------------------------------------------------------------------------
   // Per-class queues
@@ -131,23 +133,23 @@ module lhn_trk_grant
     );
 
     // Reservations in grant order
-    lhn_trk_link_slot_t                   link_write_slot_q;
-    lhn_trk_link_slot_t                   link_write_slot_next;
-    lhn_trk_link_slot_t                   link_read_slot_q;
-    lhn_trk_link_slot_t                   link_read_slot_next;
-    logic                                 link_in_push;
-    logic                                 link_out_pop;
-    logic                                 link_more_than_one;
-    logic                                 link_head_en;
-    logic               [ENTRY_WIDTH-1:0] link_head_d;
-    logic               [ENTRY_WIDTH-1:0] link_head_q;
-    logic               [ LINK_DEPTH-1:0] link_entry_en;
-    logic               [ENTRY_WIDTH-1:0] link_entry_q         [LINK_DEPTH];
+    lhn_trk_link_slot_t                      link_write_slot_q;
+    lhn_trk_link_slot_t                      link_write_slot_next;
+    lhn_trk_link_slot_t                      link_read_slot_q;
+    lhn_trk_link_slot_t                      link_read_slot_next;
+    logic                                    link_in_push;
+    logic                                    link_out_pop;
+    logic                                    link_more_than_one;
+    logic                                    link_head_en;
+    logic               [   ENTRY_WIDTH-1:0] link_head_d;
+    logic               [   ENTRY_WIDTH-1:0] link_head_q;
+    logic               [    LINK_DEPTH-1:0] link_entry_en;
+    logic               [   ENTRY_WIDTH-1:0] link_entry_q         [LINK_DEPTH];
+    logic               [LinkCountWidth-1:0] link_count;
+    logic                                    link_full_q;
 
     assign link_empty[class_index] = link_write_slot_q == link_read_slot_q;
-    assign link_full[class_index]     = (link_write_slot_q.index == link_read_slot_q.index) &&
-                                        (link_write_slot_q.wrap != link_read_slot_q.wrap);
-    assign link_in_ready[class_index] = !link_full[class_index];
+    assign link_in_ready[class_index] = !link_full_q;
     assign link_out_valid[class_index] = !link_empty[class_index];
     assign link_in_push = link_push[class_index] && link_in_ready[class_index];
     assign link_out_pop = link_pop[class_index] && link_out_valid[class_index];
@@ -170,6 +172,25 @@ module lhn_trk_grant
         end
       end
     end
+
+    // The full flag is a register so the grant and the claim read it early.
+    // The pop only selects its next value, since the pop arrives late.
+    assign link_count = (link_write_slot_q.wrap == link_read_slot_q.wrap) ?
+        LinkCountWidth'(link_write_slot_q.index) - LinkCountWidth'(link_read_slot_q.index) :
+        LinkCountWidth'(LINK_DEPTH) + LinkCountWidth'(link_write_slot_q.index) -
+        LinkCountWidth'(link_read_slot_q.index);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        link_full_q <= 1'b0;
+      end else if (link_in_push && !link_out_pop) begin
+        link_full_q <= (link_count == LinkCountWidth'(LINK_DEPTH - 1));
+      end else if (!link_in_push && link_out_pop) begin
+        link_full_q <= 1'b0;
+      end
+    end
+
+    assign reserve_full[class_index] = link_full_q;
 
     // Link storage
     always_comb begin
@@ -217,14 +238,11 @@ module lhn_trk_grant
   // one of another line may go while granted reservations are still unfilled.
   // Holding every newcomer back then would keep the class in retry for as long
   // as newcomers keep arriving, and double the REQ traffic. The lines of
-  // retried requests are counted per hash bucket from the retry to the link.
-  function automatic logic [BucketWidth-1:0] bucket_of(input logic [LINE_ADDR_WIDTH-1:0] line);
-    logic [BucketWidth-1:0] bucket;
-    bucket = '0;
-    for (int bit_index = 0; bit_index < LINE_ADDR_WIDTH; bit_index++) begin
-      bucket[bit_index%BucketWidth] ^= line[bit_index];
-    end
-    return bucket;
+  // retried requests are counted from the retry to the link in two tables of
+  // hash buckets, and a line is pending only while both of its buckets are set.
+  function automatic logic [BucketWidth-1:0] bucket_of(input logic [LINE_ADDR_WIDTH-1:0] line,
+                                                       input int unsigned table_index);
+    return BucketWidth'(retry_bucket(line, BucketWidth, table_index));
   endfunction
 
   // A parked reservation links from its entry, any other from the request stage
@@ -240,12 +258,14 @@ module lhn_trk_grant
   always_comb begin
     bucket_add    = '0;
     bucket_remove = '0;
-    if (retry_push_valid) begin
-      bucket_add[bucket_of(request_line)] = 1'b1;
-    end
-    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-      if (link_pop[class_index]) begin
-        bucket_remove[bucket_of(linked_line[class_index])] = 1'b1;
+    for (int table_index = 0; table_index < BUCKET_TABLES; table_index++) begin
+      if (retry_push_valid) begin
+        bucket_add[table_index][bucket_of(request_line, table_index)] = 1'b1;
+      end
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        if (link_pop[class_index]) begin
+          bucket_remove[table_index][bucket_of(linked_line[class_index], table_index)] = 1'b1;
+        end
       end
     end
   end
@@ -270,19 +290,28 @@ module lhn_trk_grant
     end else if ((pending_q == PendingWidth'(1)) && pending_remove && !pending_add) begin
       bucket_count_q <= '0;
     end else begin
-      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
-        if (bucket_count_q[bucket] == BucketFull) begin
-          bucket_count_q[bucket] <= BucketFull;
-        end else if (bucket_add[bucket] && !bucket_remove[bucket]) begin
-          bucket_count_q[bucket] <= bucket_count_q[bucket] + 1'b1;
-        end else if (!bucket_add[bucket] && bucket_remove[bucket]) begin
-          bucket_count_q[bucket] <= bucket_count_q[bucket] - 1'b1;
+      for (int table_index = 0; table_index < BUCKET_TABLES; table_index++) begin
+        for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+          if (bucket_count_q[table_index][bucket] == BucketFull) begin
+            bucket_count_q[table_index][bucket] <= BucketFull;
+          end else if (bucket_add[table_index][bucket] && !bucket_remove[table_index][bucket]) begin
+            bucket_count_q[table_index][bucket] <= bucket_count_q[table_index][bucket] + 1'b1;
+          end else if (!bucket_add[table_index][bucket] && bucket_remove[table_index][bucket]) begin
+            bucket_count_q[table_index][bucket] <= bucket_count_q[table_index][bucket] - 1'b1;
+          end
         end
       end
     end
   end
 
-  assign line_pending = (bucket_count_q[bucket_of(request_line)] != '0);
+  always_comb begin
+    for (int table_index = 0; table_index < BUCKET_TABLES; table_index++) begin
+      bucket_set[table_index] = (
+          bucket_count_q[table_index][bucket_of(request_line, table_index)] != '0);
+    end
+  end
+
+  assign line_pending = &bucket_set;
   assign retry_line_pending = line_pending;
 
   // ---------------------------------------------------------------------------

@@ -296,8 +296,8 @@ module lhn_trk_grant_chk
   function automatic logic [BucketWidth-1:0] bucket_of(input logic [LINE_ADDR_WIDTH-1:0] line);
     logic [BucketWidth-1:0] bucket;
     bucket = '0;
-    for (int bit_index = 0; bit_index < LINE_ADDR_WIDTH; bit_index++) begin
-      bucket[bit_index%BucketWidth] ^= line[bit_index];
+    for (int bit_index = SLICE_ID_WIDTH; bit_index < LINE_ADDR_WIDTH; bit_index++) begin
+      bucket[(bit_index-SLICE_ID_WIDTH)%BucketWidth] ^= line[bit_index];
     end
     return bucket;
   endfunction

@@ -15,6 +15,11 @@ package lhn_trk_pkg;
   localparam int unsigned OPERAND_BE = OPERAND_WIDTH / 8;
   localparam int unsigned BEAT_COUNT_WIDTH = 2;
 
+  // Retry grants
+  localparam int unsigned RESERVE_DEPTH = 16;
+  localparam int unsigned RETRY_BUCKETS = 256;
+  localparam int unsigned BUCKET_TABLES = 2;
+
   // ---------------------------------------------------------------------------
   // Entry phases
   // ---------------------------------------------------------------------------
@@ -146,6 +151,32 @@ package lhn_trk_pkg;
 
   function automatic logic [NUM_ENTRIES-1:0] decode(input logic [ENTRY_WIDTH-1:0] index);
     return NUM_ENTRIES'(1) << index;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Retried lines
+  // ---------------------------------------------------------------------------
+
+  // Buckets of a retried line in the two tables, XOR folds of the line above
+  // the slice bits into width bits. Table 0 takes every width-th bit into a
+  // bucket bit, table 1 a run of adjacent bits. The slice hash fixes bits 1:0
+  // given the others, so a fold over them would reach only a quarter of the
+  // buckets in a slice.
+  function automatic logic [LINE_ADDR_WIDTH-1:0] retry_bucket(
+      input logic [LINE_ADDR_WIDTH-1:0] line, input int unsigned width,
+      input int unsigned table_index);
+    logic        [LINE_ADDR_WIDTH-1:0] bucket;
+    int unsigned                       run;
+    run    = (LINE_ADDR_WIDTH - SLICE_ID_WIDTH + width - 1) / width;
+    bucket = '0;
+    for (int unsigned bit_index = SLICE_ID_WIDTH; bit_index < LINE_ADDR_WIDTH; bit_index++) begin
+      if (table_index == 0) begin
+        bucket[(bit_index-SLICE_ID_WIDTH)%width] ^= line[bit_index];
+      end else begin
+        bucket[(bit_index-SLICE_ID_WIDTH)/run] ^= line[bit_index];
+      end
+    end
+    return bucket;
   endfunction
 
 endpackage
