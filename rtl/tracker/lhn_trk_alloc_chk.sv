@@ -110,6 +110,12 @@ module lhn_trk_alloc_chk
   assert property (|hold_claim |-> a1_valid && a1_newcomer && $past(a1_hold) && !$past(a1_done))
   else $error("lhn_trk_alloc claimed a class with no newcomer held");
 
+  // An eviction takes a general entry only while no general request waits for its grant
+  a_evict_borrow :
+  assert property (a1_accept && a1_done && (a1_class == CLASS_EVICT) && |(pick_request & GENERAL_POOL)
+                   |-> !retry_queued[CLASS_GENERAL])
+  else $error("lhn_trk_alloc gave an eviction a general entry while general requests wait");
+
   a_claim_taken :
   assert property (hold_claim[a1_class] && (|pick_request) && retry_queued[a1_class]
                    |-> a1_accept && a1_done)

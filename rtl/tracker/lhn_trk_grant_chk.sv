@@ -8,8 +8,8 @@ module lhn_trk_grant_chk
   import lhn_trk_pkg::*;
 #(
     parameter  int unsigned RETRY_DEPTH     = RETRY_FIFO_DEPTH,
-    parameter  int unsigned LINK_DEPTH      = NUM_ENTRIES,
-    parameter  int unsigned BUCKETS         = 256,
+    parameter  int unsigned LINK_DEPTH      = RESERVE_DEPTH,
+    parameter  int unsigned BUCKETS         = RETRY_BUCKETS,
     localparam int unsigned RetryCountWidth = $clog2(RETRY_DEPTH + 1),
     localparam int unsigned LinkCountWidth  = $clog2(LINK_DEPTH + 1),
     localparam int unsigned BudgetWidth     = $clog2(3 * RETRY_DEPTH + 1),
@@ -26,7 +26,7 @@ module lhn_trk_grant_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic              [LINE_ADDR_WIDTH-1:0]              request_line,
     input logic                                                 line_pending,
-    input logic              [BUCKETS-1:0][BucketCountWidth-1:0] bucket_count,
+    input logic              [BUCKET_TABLES-1:0][BUCKETS-1:0][BucketCountWidth-1:0] bucket_count,
     input logic              [PendingWidth-1:0]                  pending_count,
     input logic                                                 retry_push_valid,
     input lhn_retry_class_e                                     retry_push_class,
@@ -57,6 +57,7 @@ module lhn_trk_grant_chk
   int unsigned retry_head_q[NUM_CLASSES];
   int unsigned retry_tail_q[NUM_CLASSES];
   logic [NUM_CLASSES-1:0][LinkCountWidth-1:0] link_count_q;
+  logic [NUM_CLASSES-1:0] link_room;
   logic [ENTRY_WIDTH-1:0] link_entry_q[NUM_CLASSES][LINK_DEPTH];
   int unsigned link_head_q[NUM_CLASSES];
   int unsigned link_tail_q[NUM_CLASSES];
@@ -70,6 +71,7 @@ module lhn_trk_grant_chk
   logic [NUM_CLASSES-1:0] link_ok;
   logic [NUM_CLASSES-1:0] progress_ok;
   logic reserve_ok;
+  logic [NUM_CLASSES-1:0] room_ok;
   logic link_pop_ok;
   logic [RETRY_DEPTH-1:0] retry_live_q[NUM_CLASSES];
   logic [BudgetWidth-1:0] retry_budget_q[NUM_CLASSES][RETRY_DEPTH];
@@ -79,7 +81,7 @@ module lhn_trk_grant_chk
   logic [LINE_ADDR_WIDTH-1:0] link_line_q[NUM_CLASSES][LINK_DEPTH];
   logic [LINK_DEPTH-1:0] link_live_q[NUM_CLASSES];
   logic line_waits;
-  logic [BUCKETS-1:0][LiveWidth-1:0] live_in_bucket;
+  logic [BUCKET_TABLES-1:0][BUCKETS-1:0][LiveWidth-1:0] live_in_bucket;
   logic [LiveWidth-1:0] live_total;
   logic buckets_ok;
 
@@ -166,10 +168,12 @@ module lhn_trk_grant_chk
 
   // RETRY messages leave in retry order, so the oldest request's has left
   // once fewer are unsent than queued. A general entry serves an eviction
-  // only while no general request waits or is held.
+  // only while no general request waits or is held. A reservation takes a
+  // place in its class's queue from its grant until it links.
   always_comb begin
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       head_sent[class_index] = (unsent_count_q[class_index] < retry_count_q[class_index]);
+      link_room[class_index] = (32'(link_count_q[class_index]) < LINK_DEPTH);
     end
     pool_free[CLASS_GENERAL] = (is_free & GENERAL_POOL) != '0;
     pool_free[CLASS_EVICT]   = ((is_free & EVICT_POOL) != '0) ||
@@ -177,7 +181,7 @@ module lhn_trk_grant_chk
                                 ((is_free & GENERAL_POOL) != '0));
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       could_grant[class_index] = head_sent[class_index] && pool_free[class_index] &&
-                                 grant_ready && link_in_ready[class_index];
+                                 grant_ready && link_room[class_index];
     end
   end
 
@@ -293,13 +297,9 @@ module lhn_trk_grant_chk
   end
 
   // Each bucket counts the unlinked retried requests of its lines until it is full
-  function automatic logic [BucketWidth-1:0] bucket_of(input logic [LINE_ADDR_WIDTH-1:0] line);
-    logic [BucketWidth-1:0] bucket;
-    bucket = '0;
-    for (int bit_index = SLICE_ID_WIDTH; bit_index < LINE_ADDR_WIDTH; bit_index++) begin
-      bucket[(bit_index-SLICE_ID_WIDTH)%BucketWidth] ^= line[bit_index];
-    end
-    return bucket;
+  function automatic logic [BucketWidth-1:0] bucket_of(input logic [LINE_ADDR_WIDTH-1:0] line,
+                                                       input int unsigned table_index);
+    return BucketWidth'(retry_bucket(line, BucketWidth, table_index));
   endfunction
 
 `ifdef FORMAL
@@ -310,13 +310,17 @@ module lhn_trk_grant_chk
     for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
       for (int slot = 0; slot < RETRY_DEPTH; slot++) begin
         if (retry_live_q[class_index][slot]) begin
-          live_in_bucket[bucket_of(retry_line_q[class_index][slot])] += 1'b1;
+          for (int table_index = 0; table_index < BUCKET_TABLES; table_index++) begin
+            live_in_bucket[table_index][bucket_of(retry_line_q[class_index][slot], table_index)] += 1'b1;
+          end
           live_total += 1'b1;
         end
       end
       for (int slot = 0; slot < LINK_DEPTH; slot++) begin
         if (link_live_q[class_index][slot]) begin
-          live_in_bucket[bucket_of(link_line_q[class_index][slot])] += 1'b1;
+          for (int table_index = 0; table_index < BUCKET_TABLES; table_index++) begin
+            live_in_bucket[table_index][bucket_of(link_line_q[class_index][slot], table_index)] += 1'b1;
+          end
           live_total += 1'b1;
         end
       end
@@ -324,7 +328,7 @@ module lhn_trk_grant_chk
   end
 `else
   // Counted as requests retry and link, since a scan of the full FIFOs per cycle is too slow
-  logic [BUCKETS-1:0][LiveWidth-1:0] live_in_bucket_q;
+  logic [BUCKET_TABLES-1:0][BUCKETS-1:0][LiveWidth-1:0] live_in_bucket_q;
   logic [LiveWidth-1:0] live_total_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -332,11 +336,16 @@ module lhn_trk_grant_chk
       live_in_bucket_q <= '0;
       live_total_q     <= '0;
     end else begin
-      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
-        live_in_bucket_q[bucket] <= live_in_bucket_q[bucket]
-            + LiveWidth'(retry_push_valid && (bucket_of(request_line) == BucketWidth'(bucket)))
-            - LiveWidth'(link_pop[0] && (bucket_of(link_line_q[0][link_head_q[0]]) == BucketWidth'(bucket)))
-            - LiveWidth'(link_pop[1] && (bucket_of(link_line_q[1][link_head_q[1]]) == BucketWidth'(bucket)));
+      for (int table_index = 0; table_index < BUCKET_TABLES; table_index++) begin
+        for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+          live_in_bucket_q[table_index][bucket] <= live_in_bucket_q[table_index][bucket]
+              + LiveWidth'(retry_push_valid &&
+                           (bucket_of(request_line, table_index) == BucketWidth'(bucket)))
+              - LiveWidth'(link_pop[0] &&
+                           (bucket_of(link_line_q[0][link_head_q[0]], table_index) == BucketWidth'(bucket)))
+              - LiveWidth'(link_pop[1] &&
+                           (bucket_of(link_line_q[1][link_head_q[1]], table_index) == BucketWidth'(bucket)));
+        end
       end
       live_total_q <= live_total_q + LiveWidth'(retry_push_valid) - LiveWidth'(link_pop[0])
                       - LiveWidth'(link_pop[1]);
@@ -349,10 +358,12 @@ module lhn_trk_grant_chk
 
   always_comb begin
     buckets_ok = 1'b1;
-    for (int bucket = 0; bucket < BUCKETS; bucket++) begin
-      if ((bucket_count[bucket] != '1) &&
-          (32'(bucket_count[bucket]) != 32'(live_in_bucket[bucket]))) begin
-        buckets_ok = 1'b0;
+    for (int table_index = 0; table_index < BUCKET_TABLES; table_index++) begin
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        if ((bucket_count[table_index][bucket] != '1) &&
+            (32'(bucket_count[table_index][bucket]) != 32'(live_in_bucket[table_index][bucket]))) begin
+          buckets_ok = 1'b0;
+        end
       end
     end
   end
@@ -373,6 +384,7 @@ module lhn_trk_grant_chk
                              (!link_head_valid[class_index] ||
                               (link_head_entry[class_index] == link_oldest[class_index]));
       progress_ok[class_index] = (wait_q[class_index] <= 3'd3);
+      room_ok[class_index] = (link_in_ready[class_index] == link_room[class_index]);
     end
 
     reserve_ok = 1'b1;
@@ -398,7 +410,8 @@ module lhn_trk_grant_chk
 
   // Each grant must go to the oldest retried request of its class whose RETRY
   // has left, so every retried request is granted once and in retry order.
-  // Reservations must link in grant order. A class must be granted within three
+  // Reservations must link in grant order, and a class's queue must take them
+  // exactly while it has room. A class must be granted within three
   // cycles in which it could be, one to load its FIFO head from RAM, one for a
   // grant to the other class and one for an entry taken by a held newcomer.
   always @(posedge clk) begin
@@ -414,6 +427,10 @@ module lhn_trk_grant_chk
       a_link_order :
       assert (&link_ok)
       else $error("lhn_trk_grant link head out of grant order, classes %b", link_ok);
+
+      a_reserve_room :
+      assert (&room_ok)
+      else $error("lhn_trk_grant reservation queue room differs from its count, classes %b", room_ok);
 
       a_grant_progress :
       assert (&progress_ok)
@@ -461,6 +478,10 @@ module lhn_trk_grant_chk
   a_link_order_sva :
   assert property (&link_ok)
   else $error("lhn_trk_grant link head out of grant order, classes %b", link_ok);
+
+  a_reserve_room_sva :
+  assert property (&room_ok)
+  else $error("lhn_trk_grant reservation queue room differs from its count, classes %b", room_ok);
 
   a_grant_progress_sva :
   assert property (&progress_ok)
