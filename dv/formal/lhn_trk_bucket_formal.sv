@@ -60,6 +60,7 @@ module lhn_trk_bucket_formal
       .retry_queued    (),
       .retry_line_pending(),
       .retry_granted   (),
+      .reserve_full    (),
       .hold_claim      ('0),
       .hold_general    (1'b0),
       .reserve_en      (reserve_en),

@@ -135,6 +135,7 @@ module lhn_trk_chain_formal
       .retry_queued        ('0),
       .retry_line_pending  (1'b0),
       .retry_granted       ('0),
+      .reserve_full        ('0),
       .hold_claim          (),
       .hold_general        (),
       .retry_push_valid    (),

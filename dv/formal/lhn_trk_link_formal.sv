@@ -36,6 +36,7 @@ module lhn_trk_link_formal
   logic              [NUM_CLASSES-1:0]                  retry_queued;
   logic                                                 retry_line_pending;
   logic              [NUM_CLASSES-1:0]                  retry_granted;
+  logic              [NUM_CLASSES-1:0]                  reserve_full;
   logic              [NUM_CLASSES-1:0]                  hold_claim;
   logic                                                 hold_general;
   logic              [NUM_CLASSES-1:0]                  link_head_valid;
@@ -85,6 +86,7 @@ module lhn_trk_link_formal
       .retry_queued        (retry_queued),
       .retry_line_pending  (retry_line_pending),
       .retry_granted       (retry_granted),
+      .reserve_full        (reserve_full),
       .hold_claim          (hold_claim),
       .hold_general        (hold_general),
       .retry_push_valid    (retry_push_valid),
@@ -135,6 +137,7 @@ module lhn_trk_link_formal
       .retry_queued      (retry_queued),
       .retry_line_pending(retry_line_pending),
       .retry_granted     (retry_granted),
+      .reserve_full      (reserve_full),
       .hold_claim        (hold_claim),
       .hold_general      (hold_general),
       .reserve_en      (reserve_en),
