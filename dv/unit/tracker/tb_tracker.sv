@@ -13,6 +13,11 @@ module tb_tracker;
   // Hold bound and idle window of the request stage, from the specification
   localparam int HoldCycles = 64;
   localparam int IdleCycles = 16;
+  // Grants of a class waiting for their resends, and bits of a retried-line bucket
+  localparam int ReserveDepth = 16;
+  localparam int BucketBits = 8;
+  // Line indices of the models; random traffic and queries use the first 64
+  localparam int LineCount = 80;
   localparam int PipeWriteDelay = 3;
   localparam int MaxTxns = 8192;
   localparam logic [1:0] SliceId = 2'd1;
@@ -423,13 +428,13 @@ module tb_tracker;
   int                model_fifo       [            2] [ $];
   int                grants_seen      [            2] [ $];
   int                retried_q        [           34] [ $];
-  bit                port_line_busy   [           17] [64];
+  bit                port_line_busy   [           17] [LineCount];
   int                port_outstanding [           17];
   bit                port_txn_busy    [           17] [64];
   int                event_count;
-  int                line_inflight    [           64];
-  int                line_presented   [           64];
-  int                line_last_final  [           64];
+  int                line_inflight    [    LineCount];
+  int                line_presented   [    LineCount];
+  int                line_last_final  [    LineCount];
   bit                cam_asked;
   int                cam_asked_index;
   bit                lock_asked;
@@ -528,8 +533,14 @@ module tb_tracker;
     $error("t=%0d %s", now, what);
   endfunction
 
+  // A test may give a line index an address of its own
+  logic [41:0] line_chosen[int];
+
   function automatic logic [41:0] line_of(input int index);
     // Lines spread over sets and banks; lines 16 apart share an SLC set
+    if (line_chosen.exists(index)) begin
+      return line_chosen[index];
+    end
     return {22'h2A5, 10'(index), 10'((index % 16) * 37 + 5)};
   endfunction
 
@@ -2477,15 +2488,17 @@ module tb_tracker;
     for (int port = 0; port < 17; port++) begin
       port_outstanding[port] = 0;
       for (int index = 0; index < 64; index++) begin
+        port_txn_busy[port][index] = 1'b0;
+      end
+      for (int index = 0; index < LineCount; index++) begin
         port_line_busy[port][index] = 1'b0;
-        port_txn_busy[port][index]  = 1'b0;
       end
     end
     for (int slot = 0; slot < HistoryCycles; slot++) begin
       hist_valid[slot] = 1'b0;
       hist_set[slot]   = '0;
     end
-    for (int index = 0; index < 64; index++) begin
+    for (int index = 0; index < LineCount; index++) begin
       line_inflight[index]   = 0;
       line_presented[index]  = 0;
       line_last_final[index] = -100;
@@ -2985,6 +2998,141 @@ module tb_tracker;
     drain("hold");
   endtask
 
+  // Buckets of a retried line in both tables. In the first, bit j is the parity
+  // of line bits 2 + j, 10 + j, 18 + j and so on. In the second, it is the
+  // parity of line bits 2 + 5j to 6 + 5j.
+  function automatic int bucket_ref(input logic [41:0] line);
+    int bucket;
+    bucket = 0;
+    for (int j = 0; j < BucketBits; j++) begin
+      bit first;
+      bit second;
+      first  = 1'b0;
+      second = 1'b0;
+      for (int position = 2 + j; position < 42; position += BucketBits) begin
+        first ^= line[position];
+      end
+      for (int position = 2 + 5 * j; position < 7 + 5 * j; position++) begin
+        second ^= line[position];
+      end
+      bucket |= (int'(first) << j) | (int'(second) << (BucketBits + j));
+    end
+    return bucket;
+  endfunction
+
+  // Sends a newcomer ahead of the resends queued at the ports
+  function automatic int new_request_first(input int port, input int line_index,
+                                           input logic [41:0] line);
+    int t;
+    line_chosen[line_index] = line;
+    t = new_request(port, OP_RD_SHARED, line_index);
+    req_q.push_front(req_q.pop_back());
+    return t;
+  endfunction
+
+  task automatic run_reserve();
+    int          held[$];
+    int          retried[$];
+    bit          pending_first[int];
+    bit          pending_second[int];
+    int          granted;
+    int          clear;
+    int          collide;
+    logic [41:0] line;
+
+    knob_hold             = 1'b1;
+    knob_replay_percent   = 0;
+    knob_complete_percent = 0;
+    knob_rsp_ready        = 100;
+    knob_resend_delay     = 100000;
+
+    // A full general pool with no free entry for the idle window retries at once
+    for (int count = 0; count < 50; count++) begin
+      held.push_back(new_request(count % 16, OP_RD_SHARED, count));
+    end
+    while (lookups < 50) begin
+      @(posedge clk);
+    end
+    wait_cycles(IdleCycles + 4);
+    for (int count = 0; count < ReserveDepth + 4; count++) begin
+      retried.push_back(new_request(count % 16, OP_RD_SHARED, 50 + count));
+    end
+    foreach (retried[position]) begin
+      wait_resolved(retried[position], 8 * IdleCycles, "newcomer for an idle class");
+      if (!txns[retried[position]].retried) begin
+        fail($sformatf("newcomer %0d for an idle full class not retried", position));
+      end
+      pending_first[bucket_ref(txns[retried[position]].line) % (1 << BucketBits)] = 1'b1;
+      pending_second[bucket_ref(txns[retried[position]].line) >> BucketBits]      = 1'b1;
+    end
+
+    // Entries free while no resend comes: only the first ReserveDepth are granted
+    for (int count = 0; count < ReserveDepth + 4; count++) begin
+      ack_q.push_back('{txn: held[count], due: now + 2 + 10 * count});
+    end
+    while (!txns[held[ReserveDepth+3]].final_done) begin
+      @(posedge clk);
+    end
+    wait_cycles(20);
+    granted = 0;
+    foreach (retried[position]) begin
+      granted += (txns[retried[position]].grant_cycle != 0);
+    end
+    if (granted != ReserveDepth) begin
+      fail($sformatf("%0d grants wait for their resends with four entries free, limit %0d",
+                     granted, ReserveDepth));
+    end
+
+    // A held newcomer then takes a free entry without its turn
+    line = line_of(78);
+    for (int step = 1; pending_first.exists(bucket_ref(line) % (1 << BucketBits)) &&
+                       pending_second.exists(bucket_ref(line) >> BucketBits); step++) begin
+      line = line_of(78) ^ (42'(step) << 20);
+    end
+    clear = new_request_first(12, 78, line);
+    wait_resolved(clear, 4 * IdleCycles, "newcomer of a full reservation queue");
+    if (txns[clear].retried) begin
+      fail("newcomer retried while its class's reservation queue was full and entries were free");
+    end
+
+    // A newcomer of another line in a retried line's buckets is retried at once
+    line = txns[retried[ReserveDepth+1]].line ^ 42'hC0C;
+    if (bucket_ref(line) != bucket_ref(txns[retried[ReserveDepth+1]].line)) begin
+      fail("bucket reference: the line chosen for a bucket hit is in another bucket");
+    end
+    collide = new_request_first(13, 79, line);
+    wait_resolved(collide, 4 * IdleCycles, "newcomer in a retried line's bucket");
+    if (!txns[collide].retried || (txns[collide].retry_cycle - txns[collide].first_cycle >= IdleCycles)) begin
+      fail($sformatf("newcomer in a retried line's bucket not retried at once (retried %0d after %0d cycles)",
+                     txns[collide].retried, txns[collide].retry_cycle - txns[collide].first_cycle));
+    end
+    granted = 0;
+    foreach (retried[position]) begin
+      granted += (txns[retried[position]].grant_cycle != 0);
+    end
+    if (granted != ReserveDepth) begin
+      fail($sformatf("%0d grants before any resend, limit %0d", granted, ReserveDepth));
+    end
+    $display("reserve: %0d grants waiting, held newcomer taken, bucket hit retried after %0d cycles",
+             granted, txns[collide].retry_cycle - txns[collide].first_cycle);
+
+    // Resends and the rest of the pool
+    foreach (req_q[position]) begin
+      req_q[position].due = now;
+    end
+    knob_resend_delay = 1;
+    for (int position = ReserveDepth + 4; position < held.size(); position++) begin
+      ack_q.push_back('{txn: held[position], due: now + 2 + position});
+    end
+    for (int index = 50; index < txn_count; index++) begin
+      if (!txns[index].final_done) begin
+        ack_q.push_back('{txn: index, due: now + 100 + index});
+      end
+    end
+    drain("reserve");
+    line_chosen.delete();
+  endtask
+
   // A claimed back-invalidation goes behind the line's looked-up entry and ahead of the rest
   task automatic run_claim();
     int first;
@@ -3151,6 +3299,9 @@ module tb_tracker;
       end
       "claim": begin
         run_claim();
+      end
+      "reserve": begin
+        run_reserve();
       end
       "errors": begin
         run_errors();
