@@ -272,16 +272,22 @@ Retry and credit grants
 Admission is decided per class (general and eviction) in the request stage,
 which holds one request at a time. The general class uses the general pool.
 The eviction class uses the eviction pool, and the general pool while the
-general FIFO is empty and no general newcomer is held. A request without
-the resend flag (a newcomer) is accepted when its class has a free entry
-that no grant takes in the same cycle, the class's retry FIFO is empty or
-the newcomer holds the class's claim (below), and no retried request of the
+general FIFO is empty and no general newcomer is held. A request without the
+resend flag (a newcomer) is accepted when its class has a free entry that no
+grant takes in the same cycle, the class's retry FIFO is empty or the
+newcomer holds the class's claim (below), and no retried request of the
 class that is not yet linked can be for its line. The lines of retried
-requests are counted in 256 hash buckets from the retry until the resend is
-linked, and a full bucket stays set until no retried request is left. A
-resend is always accepted into its reserved entry and is linked in grant
-order. A resend that arrives early waits parked until every older
-reservation of its class has been filled, which obligation 6 bounds.
+requests are counted in two tables of 256 hash buckets from the retry until
+the resend is linked, and a full bucket stays set until no retried request
+is left. A line can be pending only while both of its buckets are set. Each
+bucket index is an XOR fold, eight bits wide, of the line address without
+its two lowest bits. In the first table bit j of the index folds address
+bits 2 + j, 10 + j, 18 + j and so on, and in the second it folds the five
+bits 2 + 5j to 6 + 5j. Bits 1 and 0 are left out because the slice hash
+fixes them given the other bits, and a fold over them would reach only a
+quarter of the buckets in a slice. A resend is always accepted into its
+reserved entry and is linked in grant order. A resend that arrives early
+waits parked until every older reservation of its class has been filled.
 
 A newcomer that cannot be accepted is held in the request stage, neither
 accepted nor retried, and a hold counter counts its cycles there. It is
@@ -305,31 +311,39 @@ request in the slice.
 The retry FIFO and a held newcomer share the freed entries of a class in
 turn. A turn flag per class is set by each grant of the class and cleared
 when a newcomer of the class is accepted. A newcomer that has been held for
-at least one cycle claims its class when the class's turn flag is set, it
-is not held for the lookup backlog, the line buckets show no retried
-request of its class that can be for its line, and no back-invalidation,
-deferred resend or maintenance entry takes the link CAM in that cycle. A
-newcomer held for the backlog can find its line's bucket set when the
-backlog clears, and it is then retried in that cycle, so it makes no claim.
-The grant stage does not grant a claimed class, so a free entry of the
-class goes to the newcomer in that cycle, and a claim never leaves an entry
-unused. A held general newcomer also keeps free general entries from the
-eviction FIFO. Resends are never held, but they queue behind a held
-newcomer in the fabric. The third condition above ends a hold that only a
-queued resend could end.
+at least one cycle claims its class when the class's turn flag is set or its
+reservation queue is full, it is not held for the lookup backlog, the line
+buckets show no retried request of its class that can be for its line, and
+no back-invalidation, deferred resend or maintenance entry takes the link
+CAM in that cycle. A newcomer held for the backlog can find its line's
+bucket set when the backlog clears, and it is then retried in that cycle, so
+it makes no claim. The grant stage does not grant a claimed class, so a free
+entry of the class goes to the newcomer in that cycle, and a claim never
+leaves an entry unused. A held general newcomer also keeps free general
+entries from the eviction FIFO. Resends are never held, but they queue
+behind a held newcomer in the fabric. The third condition above ends a hold
+that only a queued resend could end.
 
 A class therefore enters retry when no entry of its pool frees for 16
 cycles, when a newcomer's line can have a retried request waiting, or when
 every entry of the class waits for a resend. A held newcomer keeps every
-newcomer behind it from being retried, so the FIFO of a class in retry is
-granted at least every second free and empties, and the class leaves retry.
-Each FIFO holds 17 x 64 port numbers, the most that can be outstanding, in
-RAM.
+newcomer behind it from being retried for lack of an entry, so the FIFO of a
+class in retry is granted at least every second free while its reservation
+queue has room. The FIFO empties, and the class leaves retry, only when its
+grants are linked faster than newcomers are retried under the conditions
+above. Each FIFO holds 17 x 64 port numbers, the most that can be
+outstanding, in RAM.
 
 A freed entry is reserved for the head of the matching FIFO and granted with
-CRD_GRANT. A freed general entry goes to the eviction FIFO when the general
-FIFO is empty and no general newcomer is held. Chain order is first-arrival
-order for each line and no request is retried twice.
+CRD_GRANT while the class's reservation queue has room. The queue holds 16
+reservations per class, each from its grant until its resend is linked,
+parked time included. Its full flag is a register, and the late link pop
+only selects the flag's next value. While the queue is full, the held
+newcomer claims the free entries, so requesters that send their resends
+behind new requests cannot leave the pool reserved and idle. A freed general
+entry goes to the eviction FIFO when the general FIFO is empty and no
+general newcomer is held. Chain order is first-arrival order for each line
+and no request is retried twice.
 
 A newcomer is also held while 16 or more chain heads wait for their lookup,
 within the same 64 cycles. The pipeline takes one pass per cycle, so such a

@@ -761,13 +761,27 @@ cycles after the port accepted the request, when no other request to the
 slice is ahead of it.
 
 While retried requests of its class wait for their grants, a held request
-takes a free entry only when a CRD_GRANT of its class has been sent since a
-new request of the class was last accepted, and it then takes the next free
-entry ahead of the oldest retried request. Freed entries therefore go in
-turn to the retried requests and to the held requests. A held request waits
-for at most two such entries, and a class in retry leaves it once its
-waiting requests have been granted, because a held request keeps every new
-request behind it from being retried.
+has its turn when a CRD_GRANT of its class has been sent since a new request
+of the class was last accepted, or when 16 CRD_GRANTs of its class wait for
+their resends. It then takes the next free entry ahead of the oldest retried
+request. Freed entries therefore go in turn to the retried requests and to
+the held requests, and all go to held requests while 16 grants of the class
+wait. A held request waits for at most two such entries.
+
+A CRD_GRANT waits for its resend from the cycle in which it is sent until
+the slice links the resend. The slice links the resends of a class in grant
+order, so a resend that arrives early is counted until every older resend of
+its class has arrived. The ports cannot see this count exactly. The limit of
+16 keeps entries free for work when requesters send their resends behind
+their new requests, which obligation 6 allows. The time that a retried
+request waits for its grant therefore also depends on the other requesters'
+resend delay, which this specification does not bound.
+
+A class leaves retry when no retried request of the class waits for its
+grant. A held request keeps every new request behind it from being retried
+for lack of an entry, but new requests are still retried under the
+conditions of the list above. A class therefore stays in retry while new
+requests of the class are retried as fast as its grants are linked.
 
 The requests behind a held request wait in the fabric and in their ports'
 REQ slots. A port shares its four REQ slots among the four slices, so a
@@ -776,13 +790,13 @@ until the slots that it fills move on.
 
 A class can be granted in a cycle in which the RETRY of its oldest retried
 request has been sent, an entry of its pool is free, the CRD_GRANT can be
-sent and the class's reservation queue has room. A class is held back in at
-most three such cycles between its grants, one to load the head of its
-retry FIFO from RAM, one for a grant to the other class and one for an
-entry taken by a held request in its turn. Its grants follow first-retry
-order. A retried request with k retried requests of the same slice and
-class ahead of it therefore receives its CRD_GRANT within 3(k + 1) cycles
-in which its class can be granted but is not, and k is at most 1,087
+sent and fewer than 16 CRD_GRANTs of the class wait for their resends. A
+class is held back in at most three such cycles between its grants, one to
+load the head of its retry FIFO from RAM, one for a grant to the other class
+and one for an entry taken by a held request in its turn. Its grants follow
+first-retry order. A retried request with k retried requests of the same
+slice and class ahead of it therefore receives its CRD_GRANT within 3(k + 1)
+cycles in which its class can be granted but is not, and k is at most 1,087
 (17 x 64 - 1).
 
 ======

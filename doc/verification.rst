@@ -924,10 +924,11 @@ be sent.
 
 The figure rests on three assumptions. The entry is free by the cycle in
 which its COMP reaches the port, a COMP and a CRD_GRANT of one slice take
-equal times through the fabric, and the reservation queue has room for four
-reservations. The EVICT class and grants to both classes at once are not
-measured. The runs of ``make test TESTS=grant_bound`` on the RTL of commit
-141127c are given in the following table.
+equal times through the fabric, and fewer than 16 grants of the class wait
+for their resends, which holds because at most four are on their way. The
+EVICT class and grants to both classes at once are not measured. The runs of
+``make test TESTS=grant_bound`` on the RTL of commit 141127c are given in
+the following table.
 
 =================  =======  =======  ===========  =====================  ======
 Simulator          Retried  k        Fixed delay  Worst sum, bound       Result
@@ -1866,12 +1867,15 @@ runs resolve.
      - abc pdr, unbounded
      - proved in 26 s
    * - lhn_trk_grant
-     - 64 entries with free phases, retry FIFOs of 3, link FIFOs of 2
+     - 64 entries with free phases, retry FIFOs of 3, reservation queues
+       of 2
      - Each CRD_GRANT goes to the oldest retried request of its class whose
        RETRY has left, so every retried request is granted exactly once and
        in first-retry order. The reserved entry is free and of the class's
        pool, and a general entry goes to an eviction only while no general
-       request waits. Reservations reach the link head in grant order. A
+       request waits. Reservations reach the link head in grant order, and a
+       class's reservation queue takes a grant exactly while its reference
+       count of unlinked grants is below the queue's depth. A
        class is held back in at most 3 cycles in which it could be granted
        (one to load its FIFO head from RAM, one for a grant to the other
        class, one for an entry taken by a held request in its turn), and a
@@ -1891,8 +1895,8 @@ runs resolve.
      - abc pdr, unbounded
      - proved in 43 s
    * - lhn_trk_bucket
-     - The grant job's FIFO sizes, 4 buckets (256 as shipped), lines of 4
-       bits
+     - The grant job's FIFO sizes, two tables of 4 buckets (two of 256 as
+       shipped), lines of 4 bits
      - While a retried request has not linked, a newcomer to its line reads
        the line as pending. Every bucket that is not full counts exactly the
        unlinked retried requests of its lines, and the unit's total of them
@@ -2098,15 +2102,16 @@ reservation per cycle and only from a valid head, and the link job proves
 it with the linking stage in place.
 
 The retried-line buckets have a job of their own, lhn_trk_bucket, at the
-grant job's FIFO sizes with 4 buckets and lines of 4 bits. It checks that
-while a retried request has not linked, a newcomer to its line reads the line
-as pending (``a_line_pending``), and that each bucket that is not full counts
-exactly the unlinked retried requests of its lines (``a_bucket_count``). A
-reservation is assumed to link with the line of the request that was
-retried. The grant order, the reserved entry and the link order are removed
-from this job, because lhn_trk_grant proves them at the same FIFO sizes under
-a subset of its assumptions, and the bucket count does not enter them. Both
-checks also run in simulation in the tracker's bound checker.
+grant job's FIFO sizes with two tables of 4 buckets and lines of 4 bits. It
+checks that while a retried request has not linked, a newcomer to its line
+reads the line as pending (``a_line_pending``), and that each bucket that is
+not full counts exactly the unlinked retried requests of its lines
+(``a_bucket_count``). A reservation is assumed to link with the line of the
+request that was retried. The grant order, the reserved entry and the link
+order are removed from this job, because lhn_trk_grant proves them at the
+same FIFO sizes under a subset of its assumptions, and the bucket count does
+not enter them. Both checks also run in simulation in the tracker's bound
+checker.
 
 The job is proved by k-induction of depth 2 with smtbmc and bitwuzla. Its
 harness holds a second checker, ``lhn_trk_bucket_inv``, whose assertions are
@@ -2183,13 +2188,12 @@ simulation. Walk passes of the maintenance engine are outside both.
 
 The size reductions use the units' parameters. The retry and link FIFO
 depths of ``lhn_trk_grant`` are parameters whose defaults give the shipped
-depths (17 x 64 and 64), and so are its bucket count (256) and the entry
-count of ``lhn_snoop`` (64), the port and slice counts of
+depths (17 x 64 and 16), and so are its bucket count per table (256) and the
+entry count of ``lhn_snoop`` (64), the port and slice counts of
 ``lhn_fab_req_switch`` and ``lhn_fab_snp_switch`` (``PORTS`` and ``SLICES``)
 and the write and slot counts of ``lhn_io_write`` (``WRITES`` and
-``SLOTS``).
-The decision job runs at the shipped size, because the decision is
-combinational.
+``SLOTS``). The decision job runs at the shipped size, because the decision
+is combinational.
 
 Each job was also run against a copy of its unit with one fault put in,
 and each failed as expected. The faults were a registered FIFO output not
@@ -2237,10 +2241,12 @@ port 0 still waits for its copy (``a_retire_after_copies``), and with every
 port taking slice 0's snoop (``a_port_order``). Its wait bound fails at 0
 cycles.
 
-The I/O write job's faults are listed in ``dv/formal/mutants.tsv`` and run
-by ``dv/formal/mutants.sh``, which applies each to a copy of the sources
-under ``build/formal_mutants`` and runs the job there as a bounded check
-from reset (smtbmc, 16 cycles), so that a kill is a trace. With
+The faults of the I/O write job and of the tracker's reservation queues are
+listed in ``dv/formal/mutants.tsv`` and run by ``dv/formal/mutants.sh``,
+which applies each to a copy of the sources under ``build/formal_mutants``
+and runs the job there as a bounded check from reset (smtbmc, 16 cycles), so
+that a kill is a trace. The reservation queue faults run in lhn_trk_bucket,
+because the grant job's pdr engine has no bounded mode. With
 ``--properties-only`` the invariants are removed from the run, to show that
 a rule itself fails and not only an invariant. Neither run is part of ``make
 formal``. The results are given in the following table, with the assertions
@@ -2271,6 +2277,14 @@ that failed first and the step (cycle from reset) at which they failed.
      - B is offered before its write completes
      - ``a_b_complete_now`` (3)
      - ``a_b_complete_now`` (3)
+   * - G01
+     - The reservation queue's full flag is never set
+     - ``a_reserve_room`` (6)
+     - ``a_reserve_room`` (6)
+   * - G02
+     - A link pop does not clear the full flag
+     - ``a_reserve_room`` (7)
+     - ``a_reserve_room`` (7)
 
 F02 was also run in io_wrap_ring in the second simulator, on a copy of the
 sources, where the test failed on ``a_same_id_b``, ``a_b_order`` and
