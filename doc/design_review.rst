@@ -464,3 +464,140 @@ cases sound. The faults it showed are given in the following table.
        was proposed and is listed in the known issues.
      - bw_slc_hit_d64 on its listed seed and seeds 1 to 3 in both
        simulators (Lisburn-HN Verification Plan, results under load).
+
+===================
+Retry grant review
+===================
+
+The change that folds the retried-line buckets above the slice bits and
+limits the grants that wait for their resends was reviewed from its
+proposal and its first RTL, apart from its design. The review worked a
+limit at the formal jobs' queue depth, resends arriving out of grant order,
+the release of the limit after a link, the grant checker's grantable cycle,
+the false-hit budget at 64 reads outstanding, the request stage's timing,
+the sentences on leaving retry, the resend delay and the eviction pool. It
+found the line order, the claim rules of AR-1 and AR-5, the hold bound and
+the reset of the new state sound. The findings, the fixes and the checks
+that cover them are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 31 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RR-1
+     - The limit of 8 was compared in a count as wide as the link queue's
+       index. At the formal jobs' queue depth of 2 the constant truncated
+       to 0, so every state was limited, no grant was made, and the grant
+       order, progress and wait-bound proofs held vacuously. The bucket job
+       never linked a reservation.
+     - high
+     - The limit is the depth of the reservation queue (16 per class in
+       the RTL, 2 in the formal jobs), so the queue's full test is the
+       limit and the jobs reach it at their size. The 48 unused slots of
+       each queue are removed. No cover job was added.
+     - lhn_trk_grant, lhn_trk_bucket and lhn_trk_link proved with queues
+       of 2. Faults G01 (flag never set) and G02 (flag never cleared) fail
+       ``a_reserve_room`` in the bucket job at steps 6 and 7.
+   * - RR-2
+     - The text counted the grants that wait for their resends at the
+       ports, but the slice counts each grant until its resend is linked.
+       With eight grants sent and the oldest resend late, a checker written
+       from the text saw one grant waiting while the slice granted nothing.
+     - high
+     - The interface specification counts a CRD_GRANT until the slice
+       links its resend, says that an early resend is counted until every
+       older one has arrived, and that the ports cannot see the count
+       exactly.
+     - None at the ports. The grant checker counts each grant from the
+       grant to the link (``a_reserve_room``).
+   * - RR-3
+     - The registered limit that was proposed cleared one cycle after the
+       link that freed a place, which added a fourth held-back cycle per
+       grant against the bound of 3(k + 1) and let a held newcomer claim
+       with seven grants waiting.
+     - medium
+     - The full flag is a register whose next value the late link pop
+       selects directly, so it is exact in every cycle. No cycle is added.
+     - ``a_reserve_room`` compares the flag with the checker's count in
+       every cycle. ``a_grant_progress`` and ``a_retry_wait_bound`` are
+       proved in lhn_trk_grant.
+   * - RR-4
+     - The grant checker took the unit's ``link_in_ready`` as part of a
+       grantable cycle, so a limit stuck on, too low or released late
+       passed the progress and wait-bound checks.
+     - medium
+     - The checker counts its own grants not yet linked, uses that count
+       in the grantable cycle and asserts that the unit's room equals it
+       (``a_reserve_room``).
+     - G01 and G02 in the mutant table (Lisburn-HN Verification Plan).
+   * - RR-5
+     - At 64 reads outstanding the proposal's 512 buckets still let
+       false bucket hits retry newcomers faster than eight waiting grants
+       drain, so the class would not leave retry.
+     - medium
+     - Two tables of 256 buckets with independent folds, a line pending
+       only while both of its buckets are set, and a limit of 16. Nine
+       variants were measured at depths 32 and 64 on two seeds, in a copy
+       of the RTL whose bucket count, tables and limit were set at run
+       time.
+     - bw_mem_stream_d32 and bw_mem_stream_d64 in both simulators: the
+       longest run with a general request waiting for its grant is 0 and
+       258 to 300 cycles, against 500. In the measurement of the variants,
+       512 buckets with a limit of 16 gave up to 661 cycles at depth 64.
+   * - RR-6
+     - The request stage's timing and the area of 512 or 1,024 buckets
+       were not sized. The bucket select heads a one-cycle path through
+       the claim, the grant choice and the entry pick.
+     - medium
+     - The two tables add no select level. The 16-slot reservation queues
+       remove 576 flops of link storage, against 768 counter flops added.
+     - Synthesis of lhn_tracker alone at 480 MHz: setup slack 39 ps
+       against 58 ps before the change, both on a path from an entry's
+       phase to the drain's job register that the change does not touch.
+       141,088 cells against 134,926. The tracker has not been laid out
+       since the change.
+   * - RR-7
+     - The new sentences on leaving retry named only the newcomers retried
+       for another line's bucket and gave no number. Newcomers retried
+       when no entry frees for 16 cycles also keep a class in retry.
+     - medium
+     - The interface specification says that a class leaves retry when no
+       retried request waits for its grant, and that it stays in retry
+       while newcomers are retried under any condition as fast as its
+       grants are linked. The architecture says the same.
+     - bw_mem_stream_d16, bw_mem_stream_d32 and bw_mem_stream_d64 in both
+       simulators check that every class leaves retry within 500 cycles,
+       and do so at every depth. bw_mem_stream_d64 still misses its
+       throughput targets (2.50 DAT out beats per cycle, 24.1 to 25.1
+       reads in flight) with 6 RETRY in its window.
+   * - RR-8
+     - The proposal bounded a retried request's wait by obligation 6,
+       which gives the resend order and no time.
+     - low
+     - The interface specification says that the wait also depends on the
+       requesters' resend delay, which it does not bound, and the
+       architecture no longer says that obligation 6 bounds a parked
+       resend's wait.
+     - None needed
+   * - RR-9
+     - An eviction newcomer with no eviction entry free took a free general
+       entry while general requests waited for their grants, against the
+       pool that both documents define. The limit makes free general
+       entries with general requests waiting common.
+     - low
+     - An eviction borrows a general entry only while the general retry
+       FIFO is empty. The request stage's checker asserts it
+       (``a_evict_borrow``).
+     - ``a_evict_borrow`` held in every top-level and tracker unit run of
+       the change in both simulators. No directed case leaves an eviction
+       newcomer without an eviction entry while general requests wait.
+
+The review did not work the maintenance walk's share of the link CAM under
+the limit. A class whose queue is full neither grants nor claims while the
+walk owns the CAM, so a free entry can stay unused for up to the 64 cycles
+of a hold. No test measures it.
