@@ -1884,7 +1884,7 @@ runs resolve.
        interface specification (Retry and credit grants). The retried-line
        checks are left to lhn_trk_bucket.
      - abc pdr, unbounded
-     - proved in 67 s
+     - proved in 93 s
    * - lhn_trk_link
      - The linking stage with the grant job's FIFO sizes, 64 entries with
        free state
@@ -1893,7 +1893,7 @@ runs resolve.
        assumes and the retried-line counter relies on. The grant's other
        checks are removed from this job.
      - abc pdr, unbounded
-     - proved in 43 s
+     - proved in 54 s
    * - lhn_trk_bucket
      - The grant job's FIFO sizes, two tables of 4 buckets (two of 256 as
        shipped), lines of 4 bits
@@ -1902,7 +1902,7 @@ runs resolve.
        unlinked retried requests of its lines, and the unit's total of them
        equals the reference's.
      - smtbmc bitwuzla, k-induction of depth 2
-     - proved in 39 s
+     - proved in 76 s
    * - lhn_trk_issue
      - 4 of 64 entries in use, lines over 8 sets in 4 banks
      - A pass is never presented to a set held by a pass presented in the
