@@ -733,5 +733,4 @@ module lhn_trk_alloc
         (hold_valid && (line[SLC_SET_WIDTH-1:BANK_WIDTH] == hold_group));
   endfunction
 
-
 endmodule
