@@ -269,6 +269,11 @@
     // ceiling, and the floor is that figure rounded down to two decimals
     // because the window's edges cut lines.
     //
+    // +warmup=n starts the window n cycles after the first request. At depth
+    // 64 every requester sends 64 of its 80 lines as reads at once, and the
+    // mix of reads and EVICTs then swings for about 4,000 cycles before it
+    // settles, so the window of the stated 800 cycles measures that swing.
+    //
     // A class in retry must leave it once its waiting requests have been
     // granted. The requests of a class waiting for their grants are its
     // RETRY less its CRD_GRANT seen at the ports. Every slice and class must
@@ -347,7 +352,7 @@
       string      tname;
       string      missed[$];
       tname  = $sformatf("bw_mem_stream_d%0d", depth);
-      warmup = 800;
+      if (!$value$plusargs("warmup=%d", warmup)) warmup = 800;
       window = 2500;
       if (own_lines < NUM_SLICES) fail($sformatf("+own_lines=%0d leaves a slice without lines", own_lines));
       if (!cfg.resend_behind_new) fail("the requesters must queue their resends behind their new requests");
