@@ -1499,7 +1499,9 @@ not held while fewer than its depth of RD_SHARED are outstanding. Its
 resends wait behind its earlier new requests on its REQ link, which
 obligation 6 allows, and the memory answers each read 70 to 74 cycles after
 its AR with every ready high. The window is 2,500 cycles long and begins
-800 cycles after the first request. The limit of 24.6 reads in flight is
+800 cycles after the first request (5,000 cycles for
+bw_mem_stream_d64_settled, the same run at depth 64 once its load has
+settled). The limit of 24.6 reads in flight is
 the figure of the sequential run. A slice passes a streamed line three
 times at one pass per cycle, so 8/3 beats per cycle is the ceiling, and the
 limit of 2.66 is that figure rounded down to two decimals, because the
@@ -1586,22 +1588,36 @@ the home, not in the requesters. hold_bound's reads were retried 12 cycles
 after acceptance.
 
 The bw_mem_stream lines of depth 16, 32 and 64 were run on their listed
-seeds on the RTL of commit 829f67f with ``make test`` in both simulators,
-which gave the same figures. They are given in the following table, with
-the range over the four slices where a figure is per slice.
+seeds with ``make test`` in both simulators, which gave the same figures, on
+the RTL of commit 829f67f, before the line bucket hash was folded above the
+slice bits and the grants of a class were limited to 16, and on the RTL as
+shipped (commit f4f11c4). They are given in the following table, with the
+range over the four slices where a figure is per slice. Longest run is the
+longest run of window cycles in which a slice and class had a retried
+request waiting.
 
-=================  ====  =================  ===============  ===========  ===========  =======
-Test               Seed  Reads in flight    Beats per cycle  Longest run  RETRY, run   Verdict
-=================  ====  =================  ===============  ===========  ===========  =======
-bw_mem_stream_d16  222   25.0 to 25.5       2.66             0            96           fails
-bw_mem_stream_d32  223   13.6 to 14.6       1.49             2,500        1,892        fails
-bw_mem_stream_d64  224   18.6 to 19.5       2.03             2,500        3,152        fails
-=================  ====  =================  ===============  ===========  ===========  =======
+=========================  =======  ====  ===============  =====  ===========  ======  =======
+Test                       RTL      Seed  Reads in flight  Beats  Longest run  RETRY   Verdict
+=========================  =======  ====  ===============  =====  ===========  ======  =======
+bw_mem_stream_d16          829f67f  222   25.0 to 25.5     2.66   0            96      fails
+bw_mem_stream_d32          829f67f  223   13.6 to 14.6     1.49   2,500        1,892   fails
+bw_mem_stream_d64          829f67f  224   18.6 to 19.5     2.03   2,500        3,152   fails
+bw_mem_stream_d16          f4f11c4  222   25.1 to 25.4     2.67   0            69      passes
+bw_mem_stream_d32          f4f11c4  223   25.1 to 25.7     2.68   0            153     passes
+bw_mem_stream_d64          f4f11c4  224   24.1 to 25.1     2.50   258 to 300   158     fails
+bw_mem_stream_d64_settled  f4f11c4  226   25.1 to 25.8     2.68   0            169     passes
+=========================  =======  ====  ===============  =====  ===========  ======  =======
 
-At depths 32 and 64 the GENERAL class of every slice was in retry for the
-whole window, with up to 78 (depth 32) and 191 (depth 64) retried requests
-waiting, and the EVICT class was never retried. At depth 16 every RETRY
-came before the window, and the run missed only the beats per cycle.
+On the RTL of commit 829f67f the GENERAL class of every slice was in retry
+for the whole window at depths 32 and 64, with up to 78 (depth 32) and 191
+(depth 64) retried requests waiting, and the EVICT class was never retried.
+The 1.49 and 2.03 beats per cycle of that RTL were measured against a limit
+of 2.67 rounded to two decimals, which the depth 16 run missed by its
+rounding only. On the RTL as shipped bw_mem_stream_d64 misses its limits in
+the window of the stated conditions, because the requesters' load swings
+for about 4,000 cycles after they start at depth 64, and
+bw_mem_stream_d64_settled, whose window starts 5,000 cycles after the first
+request, meets them (Lisburn-HN Known Issues).
 
 The two failing tests were traced on the RTL of commit e1ec8a5 with
 ``make test`` in Verilator (bw_slc_hit_d64 on seed 217, bw_mem_stream on
