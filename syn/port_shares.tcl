@@ -62,9 +62,10 @@ set ::port_shares {
   trk_atomic_rsp_ready        0.40
   atomic_trk_req_ready        0.55
 
-  da_dout_valid               0.35
-  mem_dout_valid              0.35
-  trk_dout_valid              0.35
+  da_dout_valid               0.30
+  mem_dout_valid              0.30
+  trk_dout_valid              0.30
+  dout_da_ready               0.42
 
   mem_trk_evt_entry           0.30
   da_trk_evt_entry            0.30
@@ -89,8 +90,9 @@ set ::port_shares {
   trk_mem_wr                  0.45
   da_mem_wbb_valid            0.35
   mem_trk_wr_ready            0.75
-  trk_da_wr                   0.45
-  da_trk_wr_ready             0.75
+  trk_da_wr_valid             0.35
+  trk_da_wr                   0.40
+  da_trk_wr_ready             0.80
 
   pipe_trk_busy               0.35
   pipe_maint_busy             0.35
@@ -112,6 +114,9 @@ set ::port_shares {
   trk_maint_req_ready         0.50
   trk_maint_idle              0.40
   maint_mem_drain_mark        0.55
+
+  cfg_slc_cfg                 0.40
+  cfg_da_cfg                  0.40
 
   cfg_port_init_done          0.45
   pipe_init_done              0.45
