@@ -73,6 +73,14 @@ run_unit() {
     -o "$results/1_2_yosys.v"
     -o "$results/1_2_yosys.sdc"
   )
+  case $top in
+    lhn_slc_data)
+      flow_args+=(
+        PRE_CTS_TCL="$root/tools/laypnr_repair.tcl"
+        PRE_GLOBAL_ROUTE_TCL="$root/tools/laypnr_repair.tcl"
+      )
+      ;;
+  esac
 
   echo "pnr $top: flow in $work"
   start=$SECONDS
