@@ -89,9 +89,12 @@ endif
 # Every unit's feedthroughs are checked against the port shares
 export POST_FLOORPLAN_TCL  = $(repo_root)/syn/share_check.tcl
 
-# The data array's reset net spans its macro banks and is buffered as a tree
+# The data array's reset net spans its macro banks and is buffered as a tree.
+# Its macros take fixed positions, as the macro placer's arrangement changes
+# from run to run and the paths between the banks and the ports with it.
 ifeq ($(DESIGN_NAME),lhn_slc_data)
 export PRE_FLOORPLAN_TCL   = $(repo_root)/syn/fanout_limit.tcl
+export MACRO_PLACEMENT_TCL = $(repo_root)/syn/data_macros.tcl
 endif
 
 # The fabric's 22,050 ports outnumber the 10,220 places of every second track
