@@ -95,6 +95,9 @@ export POST_FLOORPLAN_TCL  = $(repo_root)/syn/share_check.tcl
 ifeq ($(DESIGN_NAME),lhn_slc_data)
 export PRE_FLOORPLAN_TCL   = $(repo_root)/syn/fanout_limit.tcl
 export MACRO_PLACEMENT_TCL = $(repo_root)/syn/data_macros.tcl
+# Hold is repaired to 20 ps, because routing took up to 16 ps from the
+# repaired slack at the macros' write data pins at BC
+export HOLD_SLACK_MARGIN   = 20
 endif
 
 # The fabric's 22,050 ports outnumber the 10,220 places of every second track
