@@ -1300,13 +1300,14 @@ fair_one_line   First-arrival order, one retry at most       ``make test``   pas
 Seed runs of the targets
 ------------------------
 
-The targets of the RTL as shipped (commit ea8118d) were run on seeds 1 to 19
+The targets of the RTL as shipped (commit f4f11c4) were run on seeds 1 to 19
 and the seed of each test list line, in both simulators, with the runner of
-``make test`` given a list of those seeds, five runs at a time on cores
-shared with other work. Each row of the following table gives 20 runs per
+``make test`` given a list of those seeds, three runs at a time on cores
+shared with layout runs. Each row of the following table gives 20 runs per
 simulator. The two simulators gave the same figure on every seed. Every run
 passed except bw_slc_hit_d64 on seed 4, which measured just under 3.2 (shown
-rounded as 3.20) in both simulators.
+rounded as 3.20) in both simulators. At depth 64 ten seeds measured 3.22 or
+less and ten 3.23 or more.
 
 ==============  ============  =============================  ==========  ======================
 Test            Listed seed   Figure                         Limit       Min, median, max
@@ -1318,6 +1319,11 @@ bw_slc_hit      203           Beats per cycle, depth 16      3.2         4.00, 4
 bw_slc_hit_d32  216           Beats per cycle, depth 32      3.2         3.97, 3.98, 3.98
 bw_slc_hit_d64  217           Beats per cycle, depth 64      3.2         3.20, 3.22, 3.25
 ==============  ============  =============================  ==========  ======================
+
+fair_one_line and fair_one_line_atomic found no request out of order and no
+retry on any of these seeds. The RTL of commit ea8118d, before the line
+bucket tables and the grant limit, gave the same figures on seeds 1 to 19
+and the listed seeds in both simulators, with a median of 3.22 at depth 64.
 
 The same runs on the RTL of commit 9abdfcc, before data array space per
 bank, gave the same latencies, 3.99 to 4.00 at depth 16, 3.35 to 3.51 at
