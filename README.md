@@ -71,37 +71,51 @@ The tools that run each step, and their versions, are listed in
 ## Results
 
 The targets are the specification's. The figures below were measured on the
-RTL of commit ea8118d by the named top-level tests, on seeds 1 to 19 and the
-seed of each test's line in `dv/top/tests.txt`, with the runner of `make
-test`, in Verilator and in the second simulator. Both simulators gave the same
-figure on every seed. The latency rows give the worst figure over the seeds,
-and the throughput rows the minimum, median and maximum. The figures of each
-run are in the Lisburn-HN Verification Plan (seed runs of the targets). The
-clock was measured by `make synth` on the full top at the slow corner of the
-reference flow. Open items are in [doc/known_issues.rst](doc/known_issues.rst).
+RTL as shipped (commit f4f11c4) by the named top-level tests, with the runner
+of `make test`, on seeds 1 to 19 and the seed of each test's line in
+`dv/top/tests.txt`, in Verilator and in the second simulator. Both
+simulators gave the same figure on every seed. The latency rows give the worst figure over the seeds, and
+the throughput rows the minimum, median and maximum. The clock was measured
+by `make synth` on the full top at the slow corner of the reference flow, and
+the layouts by `make pnr`. Open items are in
+[doc/known_issues.rst](doc/known_issues.rst).
 
-| Target                                                    | Limit                           | Measured                    | Measured by                               |
-|-----------------------------------------------------------|---------------------------------|-----------------------------|-------------------------------------------|
-| SLC-hit read, first beat after acceptance                 | 18 cycles                       | 18 cycles                   | lat_slc_hit, seeds 1 to 19 and 201        |
-| Forward, port to port beyond the owner's time             | 8 cycles                        | 8 cycles                    | lat_forward, seeds 1 to 19 and 202        |
-| Forward, whole read less the owner's time                 | 26 cycles                       | 24 cycles                   | lat_forward, seeds 1 to 19 and 202        |
-| Random SLC-hit reads, 16 outstanding per requester        | 3.2 beats per cycle             | 4.00, 4.00, 4.00            | bw_slc_hit, seeds 1 to 19 and 203         |
-| Random SLC-hit reads, 32 outstanding per requester        | 3.2 beats per cycle             | 3.97, 3.98, 3.98            | bw_slc_hit_d32, seeds 1 to 19 and 216     |
-| Random SLC-hit reads, 64 outstanding per requester        | 3.2 beats per cycle             | 3.20, 3.22, 3.25 (missed on seed 4) | bw_slc_hit_d64, seeds 1 to 19 and 217 |
-| 16 RD_UNIQUE to one line, order and retries               | 0 out of order, 1 retry at most | 0 out of order, 0 retries   | fair_one_line, seed 204                   |
-| 16 RD_UNIQUE and ATOMIC to one line, order and retries    | 0 out of order, 1 retry at most | 0 out of order, 0 retries   | fair_one_line_atomic, seed 205            |
-| Clock at the slow corner                                  | 480 MHz (2,083 ps)              | met, 10.2 ps of slack       | make synth                                |
+| Target                                                 | Limit                           | Measured                            | Measured by                            |
+|--------------------------------------------------------|---------------------------------|-------------------------------------|----------------------------------------|
+| SLC-hit read, first beat after acceptance              | 18 cycles                       | 18 cycles                           | lat_slc_hit, seeds 1 to 19 and 201     |
+| Forward, port to port beyond the owner's time          | 8 cycles                        | 8 cycles                            | lat_forward, seeds 1 to 19 and 202     |
+| Forward, whole read less the owner's time              | 26 cycles                       | 24 cycles                           | lat_forward, seeds 1 to 19 and 202     |
+| Random SLC-hit reads, 16 outstanding per requester     | 3.2 beats per cycle             | 4.00, 4.00, 4.00                    | bw_slc_hit, seeds 1 to 19 and 203      |
+| Random SLC-hit reads, 32 outstanding per requester     | 3.2 beats per cycle             | 3.97, 3.98, 3.98                    | bw_slc_hit_d32, seeds 1 to 19 and 216  |
+| Random SLC-hit reads, 64 outstanding per requester     | 3.2 beats per cycle             | 3.20, 3.22 to 3.23, 3.25 (missed on seed 4) | bw_slc_hit_d64, seeds 1 to 19 and 217  |
+| 16 RD_UNIQUE to one line, order and retries            | 0 out of order, 1 retry at most | 0 out of order, 0 retries           | fair_one_line, seeds 1 to 19 and 204   |
+| 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries           | fair_one_line_atomic, seeds 1 to 19 and 205 |
+| Clock at the slow corner, full top                     | 480 MHz (2,083 ps)              | met, 3.3 ps of slack (estimate)     | make synth                             |
+| Clock at both corners, each unit laid out              | 480 MHz (2,083 ps)              | 10 of 11 units met; lhn_tracker -301.5 ps at WC | make pnr                               |
 
-With 64 reads outstanding per requester the throughput target is met with
-no margin, and seed 4 measured just under 3.2 in both simulators (known issue
-22). The slice keeps fewer memory reads in flight than the specification's
-sizing when requesters stream SLC misses (bw_mem_stream, known issue 21).
-The SLC-hit read meets its limit with
-no margin. The clock figure is the synthesis estimate after buffering, from
-one run. The full top has not been laid out. The synthesis figures of the
-full top are given with their paths in [syn/README.rst](syn/README.rst), and
-the layout of each unit by `make pnr` beside them, each with the commit of
-the RTL it was made on.
+The slices were also measured with every requester streaming SLC misses over
+80 lines of its own at 16, 32 and 64 reads outstanding, with resends sent
+behind new requests. The specification sizes the tracker for 36 memory reads
+in flight per slice, which one pipeline pass per cycle cannot reach (known
+issue 21). The figures of the listed seeds, the same in both simulators, are
+given below.
+
+| Depth | Memory reads in flight per slice | DAT out beats per cycle | Longest run with a retried request waiting | Measured by               |
+|-------|----------------------------------|-------------------------|---------------------------------------------|---------------------------|
+| 16    | 25.1 to 25.4                     | 2.67                    | 0 cycles                                    | bw_mem_stream_d16, seed 222 |
+| 32    | 25.1 to 25.7                     | 2.68                    | 0 cycles                                    | bw_mem_stream_d32, seed 223 |
+| 64    | 24.1 to 25.1                     | 2.50                    | 258 to 300 cycles                           | bw_mem_stream_d64, seed 224 |
+| 64, window after 5,000 cycles | 25.1 to 25.8             | 2.68                    | 0 cycles                                    | bw_mem_stream_d64_settled, seed 226 |
+
+At depth 64 the requesters' own load swings for about 4,000 cycles after they
+start, and the window of the stated test conditions falls in that swing
+(known issue 23). With 64 reads outstanding per requester the SLC-hit
+throughput target is met with no margin, and seed 4 measured just under 3.2
+in both simulators (known issue 22). The SLC-hit read meets its limit with no
+margin. The clock figure of the full top is the synthesis estimate after
+buffering, from one run, and the full top has not been laid out. The
+synthesis and layout figures, with their paths and the commit of the RTL
+that each was made on, are given in [syn/README.rst](syn/README.rst).
 
 ## Layout
 
