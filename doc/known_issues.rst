@@ -16,22 +16,16 @@ Present state
 Every unit of the architecture is built and runs at the top level, the
 maintenance walk engine and far atomics included. Every unit test and every
 top-level test of ``make test`` passes in both simulators on the RTL as
-shipped, except bw_mem_stream, which misses its target under load and is
-marked ``known`` (issue 21). The swept seeds that failed before (rand_io_mix_s1001,
-rand_reset_s1001, rand_maint_s12, rand_io_mix_s1009 and rand_io_mix_s1015)
-failed on faults of the reference model, which are fixed (issue 13 and
-Lisburn-HN Verification Plan, seed sweep). The read data that
-rand_io_mix_s1001 once returned in the second simulator came from an I/O
-write fault that was fixed before the last release (Lisburn-HN Verification
-Plan, seed sweep). The design passes ``make
-lint``, ``make elab``, ``make formal`` and ``make mutants``, and ``make
-synth`` meets the clock on the full top (issue 1). ``make pnr`` closes on each of the eleven units, each on the RTL
-named in its row of the layout table (Lisburn-HN Physical Design, layout
-results). The tracker's RTL has changed since its layout, by the hold of new
-requests in its request stage and the entry index taken as an input, and the
-SLC data array's by its space flags per bank. Neither was laid out again. The other
-items are unmet targets, steps of the release flow that have not been run
-or have not closed, and weaknesses found by reasoning or by the checks.
+shipped, except bw_mem_stream and bw_mem_stream_d64, which miss their limits
+when requesters stream SLC misses and are marked ``known`` (items 21 and 23).
+The design passes ``make lint``, ``make elab``, ``make formal`` and ``make
+mutants``, and ``make synth`` meets the clock on the full top in its estimate
+(item 1). Every unit was laid out again by ``make pnr`` under port budgets
+that compose between units (Lisburn-HN Physical Design, constraints). Ten
+of the eleven units close, and ``lhn_tracker`` misses WC setup (item 24).
+The other items are unmet targets, steps of the release flow
+that have not been run or have not closed, and weaknesses found by reasoning
+or by the checks.
 
 ==========
 Known list
@@ -47,45 +41,39 @@ each.
    * - No.
      - Issue
      - Reason
+
+
    * - 1
      - The full top meets 480 MHz at the slow corner in the synthesis
-       estimate only, by 10.2 ps
+       estimate only, by 3.3 ps
      - Measured by ``make synth`` once on the RTL as shipped (commit
-       ea8118d), estimate after buffering, 2,121,847 cells, 2,581,147 um2,
-       with 10.2 ps of setup slack. The RTL of commits 1bb6c41 and 9abdfcc
-       gave the same slack. Its worst path runs from
-       ``fab_port_dati_ready`` to the DAT in FIFO of a port. The RTL of
-       commit f48aacd gave 23.2 ps, and two runs on the RTL of commit
-       2649ddb and one on that of commit 6ceead5 gave 25.3 ps, where the
-       worst path ran from a flop straight to the slice's event output and
-       the worst path between registers had 34.8 ps. Slack on single paths moved by 20 to 50 ps
-       between runs of slightly different RTL, so the margin is small
-       against that spread. The full top has not been laid out, so no
-       routed timing exists. The slice's REQ ready rises one cycle after the
-       pipeline's init flag, and the range walk takes one cycle more before
-       its first hold.
+       f4f11c4), estimate after buffering, 2,152,350 cells, 430,457
+       registers and 2,584,804 um2, with 3.3 ps of setup slack, in 771 s on
+       a machine shared with layout runs. Its worst path (44 levels) runs
+       from the tracker's request buffer through the request stage's
+       acceptance to the phase register of an entry. The RTL of commit
+       ea8118d, before the two line bucket tables and the grant limit, gave
+       10.2 ps on a path from ``fab_port_dati_ready``. Slack on single paths
+       has moved by 20 to 50 ps between runs of slightly different RTL, so
+       the margin is small against that spread. The full top has not been
+       laid out, so no routed timing exists.
    * - 2
-     - ``.ci/run`` misses its 30-minute aim on 2 cores, and took 57 minutes
-       there
+     - ``.ci/run`` misses its 30-minute aim on 2 cores, and the tree as
+       shipped was not timed there
      - A run of ``.ci/run`` on a clean clone of commit ba8a2e3, pinned to 2
        cores (``taskset -c 0,1``, empty home directory), took 3,389 s and
        6,599 s of CPU time, within the limit of 75 minutes set for a 2-core
-       machine. Its stages took: lint 98 s, test 3,135 s (6,212 s of CPU
-       time, of which the Verilator builds took about 2,300 s), coverage
-       5 s, elab 3 s, formal 139 s and mutants 9 s. The other six cores
-       carried test and synthesis runs of other work at a load average of 4
-       to 8 on the machine, so the figure is of a machine that was not idle.
-       The run failed on five tests (dr5_binv_full_sets, dr6_flush_full_sf,
-       rand_same_set, err_mem_write and rand_io_mix_s1009) that the tree as
-       shipped fixes or marks, and its coverage and mutant stages ran. The
-       tree as shipped adds evict_general_same_cycle (about 17 s of CPU time
-       in Verilator and 38 s in the second simulator) and was not timed on
-       2 cores. The earlier 2-core run of commit 1e597f6 took 6,719 s beside
-       heavier work. The tracker entry now takes its index as an input
-       rather than a parameter, which left the top-level bench's C++
-       (165.4 MB) and its build time as they were, because Verilator
-       inlines the entry either way (Lisburn-HN Verification Plan, measured
-       time).
+       machine, with other work on the remaining cores. Its stages took:
+       lint 98 s, test 3,135 s (6,212 s of CPU time, of which the Verilator
+       builds took about 2,300 s), coverage 5 s, elab 3 s, formal 139 s and
+       mutants 9 s. The tree as shipped adds inj_cancel_data,
+       bw_mem_stream_d16, _d32, _d64 and _d64_settled, tracker_reserve and
+       evict_general_same_cycle, and longer tracker proofs. It was not timed
+       on 2 cores, and no run of ``.ci/run`` on it ran to its end before it
+       was shipped. Its stages were run one by one on 8 cores beside other
+       work: lint, elab, formal and mutants passed, and every test that its
+       changes touch passed in both simulators (Lisburn-HN Verification
+       Plan).
    * - 3
      - The formal proofs run at small sizes, and prove the tracker's line
        chains at 3 entries and the I/O write unit with increasing bursts only
@@ -269,19 +257,11 @@ each.
      - The full seed sweep has not been run on the RTL as shipped
      - ``make sweep`` ran every random scenario on 20 seeds in Verilator and
        5 in the second simulator at 20,000 cycles per run on the RTL of
-       commits 2649ddb, 6ceead5 and 6c78026, and rand_io_mix again on that
-       count of seeds on the RTL of commit f48aacd (Lisburn-HN Verification
-       Plan, seed sweep). The RTL as shipped adds the bank stage of the SLC
-       data array, the hold of new requests in the tracker's request stage
-       and data array space per bank. On the RTL of commit ec80a1c, which
-       has all but the last claim fix, ``make sweep SEEDS=2 SIM=verilator``
-       ran every random scenario on seeds 1000 and 1001 and passed 22 of 24
-       runs. rand_same_set failed on both seeds on the request stage's
-       assertion that a claim never leaves a free entry unused, the fault
-       found by rand_same_set's listed seed and fixed in commit 40c053c
-       (Lisburn-HN Design Review, AR-5). On the RTL as shipped both seeds
-       of rand_same_set pass. The sweep of 20 and 5 seeds was not run on
-       the RTL as shipped.
+       commits 2649ddb, 6ceead5 and 6c78026 (Lisburn-HN Verification Plan,
+       seed sweep). On the RTL as shipped (commit f4f11c4), ``make sweep
+       SEEDS=2 SIM=verilator`` ran every random scenario on seeds 1000 and
+       1001, and all 24 runs passed. The sweep of 20 and 5 seeds was not run
+       on the RTL as shipped.
    * - 13
      - The reference model keeps one order of a line's waiting evictions
        where the outcomes seen cannot tell them apart
@@ -318,15 +298,14 @@ each.
      - ``port_reference.tcl`` counts every port delay of a unit from the
        register clock pin whose arrival at WC lies nearest the mean over the
        unit's registers, which stands for the clock of the other side of the
-       port in the full top. The full top has not been laid out, so the
-       arrival of its clock at each unit is not known. A register whose clock
-       comes earlier than the reference loses the difference on setup at
-       inputs and on hold at outputs, and a later one gains it. In the
-       pipeline the sinks span 305.7 ps (a tag macro) to 914.5 ps at WC, with
-       the reference at 869.5 ps, and in the tracker 187.7 ps to 346.0 ps,
-       with the reference at 340.2 ps. Counted from the clock port instead,
-       the tracker took 14,592 hold buffers after its clock tree and the
-       pipeline missed WC setup by 1.2 ps at an output.
+       port in the full top. The port shares compose only if the full top's
+       clock tree brings these reference pins of all units to the same
+       arrival. The full top has not been laid out, so the arrival of its
+       clock at each unit is not known. A register whose clock comes earlier
+       than its unit's reference loses the difference on setup at inputs and
+       on hold at outputs, and a later one gains it. In the pipeline, whose
+       macros and flops are clocked over a wide span, that difference is
+       several hundred ps at WC.
    * - 16
      - Some rules of the interface specification that show at the ports
        still have no check
@@ -383,15 +362,21 @@ each.
        frees entries more slowly than every 16 cycles retries its requests
        at once. A REQ slot per slice at the port would remove the case.
    * - 19
-     - A class deep in retry may not leave it while its requesters keep
-       every txn_id in use
-     - A new request is retried at once when the 256 line buckets show a
-       retried request of its class that may be for its line. With about
-       180 or more retried requests of a class waiting, more than half the
-       buckets are set, and the new requests retried for a bucket of
-       another line can refill the FIFO as fast as the grants drain it.
-       Entering that state needs a class with no entry free for 16 cycles
-       under load. Found by reasoning and not run.
+     - A class can stay in retry while new requests are retried for a
+       retried request of another line as fast as its grants link
+     - A new request is retried at once when both line bucket tables show a
+       retried request of its class that may be for its line. Each table
+       has 256 buckets folded from the line bits above the slice bits, and a
+       class has at most 16 grants waiting for their resends (Lisburn-HN
+       Microarchitecture, retry and credit grants). The false hits then
+       refill the retry FIFO more slowly than the grants drain it at the
+       loads measured, and bw_mem_stream_d16, _d32 and _d64 left retry in
+       every span of 500 cycles (longest run with requests waiting 0, 0 and
+       258 to 300 cycles on their listed seeds). The drain rate is 16 grants
+       per resend delay, which the requesters set and the specification
+       does not bound, so a class whose requesters hold their resends
+       longer, or keep more requests retried, can stay in retry. Found by
+       reasoning and measured at these depths only.
    * - 20
      - The eviction class's retry and grant cover points are reached by few
        tests, and c_grant_both_classes_ready by one random test only
@@ -415,41 +400,118 @@ each.
    * - 21
      - A slice keeps far fewer than 36 memory reads in flight when
        requesters stream SLC misses
-     - On the RTL of commit 141127c, on seeds 1 to 5 and the listed seed,
-       bw_mem_stream kept 14.1 to 16.1 memory reads in flight per slice
-       against 36, at 1.55 to 1.68 beats per cycle in all. Two or three
-       slices of every run stayed in retry for the whole window, sending a
-       RETRY and a CRD_GRANT for nearly every request, and the
-       others were starved of requests by the requesters' reads held in
-       retry. On the RTL of commit e1ec8a5, which holds a new request for a
-       full class, bw_mem_stream left retry in its first cycles and kept
-       24.6 to 24.8 reads in flight per slice at 2.67 beats per cycle in
-       all, with every slice taking 0.67 REQ messages per cycle. That
-       shortfall does not depend on the requesters' depth. It was traced by
-       counting in a copy of the testbench (Lisburn-HN Verification Plan,
-       results under load). No pass replays, and each line costs three
-       passes (the read's lookup, its completion pass after the memory data
-       and the EVICT's lookup), so a slice takes one line every three cycles
+     - Each streamed line costs three pipeline passes (the read's lookup,
+       its completion pass after the memory data and the EVICT's lookup),
+       so at one pass per cycle a slice takes one line every three cycles
        and keeps 0.33 x 74 cycles, about 24.7 reads, in flight. The 36 reads
-       of the target need 0.5 lines per cycle per slice, that is 1.5 passes
-       per cycle, or 1.0 with no completion pass for a read from memory, so
-       the target cannot be met with one pass per cycle as designed. Best
-       figure: 24.8 reads in flight. bw_slc_hit_d64, which missed
-       its target for a different cause, now passes (Lisburn-HN
-       Verification Plan, throughput under load).
+       of the target need 1.5 passes per cycle, or 1.0 with no completion
+       pass for a read from memory, so the target cannot be met as
+       designed. On the RTL as shipped (commit f4f11c4) the slices run at
+       that ceiling at every depth the interface allows: bw_mem_stream_d16
+       kept 25.1 to 25.4 reads in flight per slice at 2.67 DAT out beats per
+       cycle, bw_mem_stream_d32 25.1 to 25.7 at 2.68, and
+       bw_mem_stream_d64_settled 25.1 to 25.8 reads at 2.68, on their
+       listed seeds in both simulators. A trace of the depth 32 and depth 64
+       runs counted exactly one pass per cycle at every slice, with no
+       replay. bw_mem_stream (sequential lines, depth 16) kept 24.6 to 24.7
+       reads per slice on the RTL of commit 829f67f and stays marked
+       ``known`` against the target of 36. Best figure: 25.7 reads in
+       flight.
    * - 22
      - bw_slc_hit_d64 meets the throughput target with no margin, and
-       missed it on seed 4
-     - On the RTL as shipped (commit ea8118d) bw_slc_hit_d64 measured 3.20
-       to 3.25 DAT out beats per cycle (median 3.22) on seeds 1 to 19 and
-       217 in both simulators, and seed 4 measured just under 3.2 in both.
-       Its listed seed passes. Space per bank and the replayed passes' wake
-       on their own bank took the figure from 2.86 (Lisburn-HN Verification
-       Plan, seed runs of the targets). Only one read is pushed per rise of
-       a bank's space, so with N passes waiting on a bank each rise costs
-       about N passes for one admitted read. A wake of one waiter per rise
-       (with a wake for a bank whose space stays set while waiters remain)
-       and a read queue of six lines per bank were proposed by the design
-       review (Lisburn-HN Design Review, data array space review, DS-2 and
-       DS-4) and are not made. The target was missed at this depth after two
+       misses it on seed 4
+     - On the RTL as shipped (commit f4f11c4) bw_slc_hit_d64 measured 3.20
+       to 3.25 DAT out beats per cycle (median 3.22 to 3.23) on seeds 1 to 19
+       and 217 in both simulators, and seed 4 measured just under 3.2 in
+       both.
+       Its listed seed passes. Only one read is pushed per rise of a bank's
+       space, so with N passes waiting on a bank each rise costs about N
+       passes for one admitted read. A wake of one waiter per rise (with a
+       wake for a bank whose space stays set while waiters remain) and a
+       read queue of six lines per bank were proposed by the design review
+       (Lisburn-HN Design Review, data array space review, DS-2 and DS-4)
+       and are not made. The target was missed at this depth after two
        design changes, the hold of new requests and space per bank.
+   * - 23
+     - bw_mem_stream_d64 misses its limits of 24.6 reads in flight and
+       2.66 beats per cycle in the window that starts 800 cycles after the
+       first request
+     - On the RTL as shipped (commit f4f11c4) it measured 24.1 to 25.1 reads
+       in flight per slice and 2.50 DAT out beats per cycle on its listed
+       seed in both simulators, with every class leaving retry, and 2.48 to
+       2.49 beats on seeds 1 and 2 in Verilator. At depth 64 every requester
+       sends 64 of its 80 lines as reads at once, and the numbers of reads
+       and EVICTs outstanding then swing with a period of about 1,000 cycles
+       (928 to 404 reads) for about 4,000 cycles. The window of the stated
+       test conditions falls in that swing, so EVICT lookups outnumber read
+       lookups in it and some pass slots are empty. Traced with counters in
+       a copy of the testbench. No pass is replayed and the retry path takes
+       no entry from work. With the window started 5,000 cycles after the
+       first request, bw_mem_stream_d64_settled meets both limits (item 21).
+       The test stays marked ``known`` with its stated window.
+   * - 24
+     - ``lhn_tracker`` misses WC setup after layout by 301.5 ps, and needs a
+       register on the maintenance walk's stall
+     - Laid out once by ``make pnr`` on the RTL as shipped (commit f4f11c4),
+       routed with no violation and proved equal to its RTL, it misses WC
+       setup by 301.5 ps at 952 ends (total -121,192.1 ps) and meets hold and
+       BC setup (Lisburn-HN Physical Design, layout results). Its worst ends
+       are the issue and entry registers reached from ``maint_trk_stall``,
+       whose path takes 1,094.7 ps in the tracker against the 793.2 ps that
+       its share of 0.60 leaves. The walk's feedthrough from the pipeline's
+       busy vector (376.3 ps in synthesis) and the pipeline's path from its
+       register to that vector (478.8 ps) take the rest, so the three exceed
+       the period less the uncertainty of each end before any wire, and no
+       choice of shares meets the path. A register on it is an RTL change of
+       the walk's stall timing and was not made. The other ends that miss
+       are register-to-register paths, from the entries' phase registers to
+       the drain's job register (-246.4 ps), and inputs at -228.8 ps and
+       less. A second layout under other shares could not meet the stall
+       path and was not run. Best figure: -301.5 ps.
+   * - 25
+     - The unit port budgets are checked unit by unit, and no path between
+       units is timed on the joined layouts
+     - Each signal between two units has one arrival share of the period,
+       so the sender's output budget and the receiver's input budget add up
+       to one period, and a unit's combinational path from input to output
+       gets the difference of its two shares (Lisburn-HN Physical Design,
+       constraints). The shares rest on item 15, and the 40 ps of setup
+       uncertainty charged at each end is the only margin for the wire
+       between two units. The slice's own logic between its units (the data
+       out merge, the event registers and the steering of inbound messages)
+       is in no unit, so it is timed by ``make synth`` of the full top only.
+       The ports of ``lhn_top`` take 0.30 of the period outside the block at
+       each end, which the chiplet must meet. Timing every port between
+       units on the joined routed netlists has not been run.
+   * - 26
+     - An injection's done can cancel a new arming, and a new arming of the
+       SLC data array keeps the earlier DOUBLE
+     - The configuration block clears PENDING on a slice's done without
+       telling which arming it belongs to, so an INJ_CTRL write with ARM = 1
+       within about two cycles after an injection is made can be cleared by
+       that injection's done, and the new injection is then never made. The
+       SLC data array takes DOUBLE when its arming rises, so a write of
+       INJ_CTRL with ARM = 1, ARRAY = 2 and another DOUBLE while PENDING stays
+       set keeps the earlier DOUBLE. The pipeline reads DOUBLE in every
+       cycle. Found by reading the RTL, not run.
+   * - 27
+     - Free entries of a class at its grant limit can stay unused while a
+       back-invalidation or maintenance entry holds the link CAM
+     - While 16 grants of a class wait for their resends, only a held new
+       request takes a freed entry, and it claims it only in a cycle in which
+       the request stage owns the link CAM. Back-invalidations, deferred
+       resends and maintenance entries take the CAM first, so a run of them
+       can keep the class's free entries unused for up to the 64 cycles of
+       the hold, after which the held request is accepted or retried. Found
+       in the retry grant review (Lisburn-HN Design Review), not run.
+   * - 28
+     - Two rules of the interface specification are kept more narrowly by
+       the RTL than they are stated
+     - The SLC way that a fill takes leaves out a way whose tag was found
+       uncorrectable in that pass, so after an uncorrectable tag error the
+       data can go to memory, or be dropped when clean, where the rule would
+       take that way. Only a double-bit tag error, which is fatal, reaches
+       it. The hold for the lookup backlog counts the chain heads that wait
+       for a lookup, heads woken after a replay included, and compares the
+       count one cycle late, where the rule counts the transactions that
+       wait for their first lookup. Found by reading the RTL, not run.
