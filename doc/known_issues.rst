@@ -69,11 +69,12 @@ each.
        mutants 9 s. The tree as shipped adds inj_cancel_data,
        bw_mem_stream_d16, _d32, _d64 and _d64_settled, tracker_reserve and
        evict_general_same_cycle, and longer tracker proofs. It was not timed
-       on 2 cores, and no run of ``.ci/run`` on it ran to its end before it
-       was shipped. Its stages were run one by one on 8 cores beside other
-       work: lint, elab, formal and mutants passed, and every test that its
-       changes touch passed in both simulators (Lisburn-HN Verification
-       Plan).
+       on 2 cores. On a clean clone of commit 2a1c424, whose tests and RTL
+       are those shipped, ``.ci/run`` passed on 8 cores in 2,192 s and
+       10,098 s of CPU time (test 1,971 s, 408 runs passed and the four
+       ``known`` runs failed), reusing the Verilator builds of an earlier run
+       in the same clone that had been stopped, so the figure leaves out most
+       build time.
    * - 3
      - The formal proofs run at small sizes, and prove the tracker's line
        chains at 3 entries and the I/O write unit with increasing bursts only
