@@ -192,7 +192,6 @@ module lhn_slc_data
   logic        [ WORDS_PER_BEAT-1:0]                       d_bad_q;
   logic                                                    inject_armed_q;
   logic                                                    inject_ready;
-  logic                                                    inject_double_q;
 
   assign request_row = row_of(pipe_da_req.set[SLC_SET_WIDTH-1:BANK_WIDTH], pipe_da_req.way, 1'b0);
 
@@ -384,7 +383,7 @@ module lhn_slc_data
         .old_data     (d_data_q),
         .old_bad      (d_bad_q),
         .inject_lane  (inject_lane),
-        .inject_double(inject_double_q),
+        .inject_double(cfg_da_cfg.inj_double),
         .code         (write_code)
     );
 
@@ -791,21 +790,21 @@ module lhn_slc_data
 
   // Armed only while PENDING is set. A cancel, or an arming of another array or slice, clears
   // PENDING without a done, so the arming is dropped with it, and a write in the cycle that
-  // PENDING falls is already clean.
+  // PENDING falls is already clean. The register only keeps a made injection from being made
+  // again before its done clears PENDING; the array and DOUBLE are INJ_CTRL's of the cycle in
+  // which the code word is written.
   assign inject_ready   = inject_armed_q && inject_request;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inject_request_q <= 1'b0;
       inject_armed_q   <= 1'b0;
-      inject_double_q  <= 1'b0;
       inject_done_q    <= 1'b0;
     end else begin
       inject_request_q <= inject_request;
       inject_done_q    <= inject_now;
       if (inject_arm) begin
-        inject_armed_q  <= 1'b1;
-        inject_double_q <= cfg_da_cfg.inj_double;
+        inject_armed_q <= 1'b1;
       end else if (inject_now || !inject_request) begin
         inject_armed_q <= 1'b0;
       end
