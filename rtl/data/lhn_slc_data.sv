@@ -190,7 +190,6 @@ module lhn_slc_data
   logic        [     BANK_WIDTH-1:0]                       d_bank_q;
   logic        [     DATA_WIDTH-1:0]                       d_data_q;
   logic        [ WORDS_PER_BEAT-1:0]                       d_bad_q;
-  logic                                                    inject_armed_q;
   logic                                                    inject_ready;
 
   assign request_row = row_of(pipe_da_req.set[SLC_SET_WIDTH-1:BANK_WIDTH], pipe_da_req.way, 1'b0);
@@ -780,34 +779,25 @@ module lhn_slc_data
 
   logic inject_now;
   logic inject_request;
-  logic inject_request_q;
+  logic inject_used_q;
   logic inject_done_q;
-  logic inject_arm;
 
   assign inject_request = cfg_da_cfg.inj_arm && (cfg_da_cfg.inj_array == INJ_DATA);
-  assign inject_arm     = inject_request && !inject_request_q;
   assign inject_now     = inject_hit != '0;
 
-  // Armed only while PENDING is set. A cancel, or an arming of another array or slice, clears
-  // PENDING without a done, so the arming is dropped with it, and a write in the cycle that
-  // PENDING falls is already clean. The register only keeps a made injection from being made
-  // again before its done clears PENDING; the array and DOUBLE are INJ_CTRL's of the cycle in
-  // which the code word is written.
-  assign inject_ready   = inject_armed_q && inject_request;
+  // Ready whenever PENDING is set for this array, so the array and DOUBLE are those INJ_CTRL
+  // holds in the cycle the code word is written. A made injection is not made again in the
+  // cycles before its done clears PENDING; a cancel, or an arming of another array or slice,
+  // drops PENDING and with it that hold.
+  assign inject_ready   = inject_request && !inject_used_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inject_request_q <= 1'b0;
-      inject_armed_q   <= 1'b0;
-      inject_done_q    <= 1'b0;
+      inject_used_q <= 1'b0;
+      inject_done_q <= 1'b0;
     end else begin
-      inject_request_q <= inject_request;
-      inject_done_q    <= inject_now;
-      if (inject_arm) begin
-        inject_armed_q <= 1'b1;
-      end else if (inject_now || !inject_request) begin
-        inject_armed_q <= 1'b0;
-      end
+      inject_used_q <= inject_request && (inject_used_q || inject_now);
+      inject_done_q <= inject_now;
     end
   end
 
