@@ -753,9 +753,9 @@ them fails.
    16 cycles.
 
 A new request is also held, even when its class has a free entry, while 16
-transactions of the slice wait for their first lookup. That hold ends after
-the same 64 cycles, and the request is then accepted or retried by the rules
-above. The cycles of a hold are counted from the first cycle in which the
+or more transactions of the slice waited for a lookup, a first one or one
+after a replay, in the cycle before. That hold ends after the same 64
+cycles, and the request is then accepted or retried by the rules above. The cycles of a hold are counted from the first cycle in which the
 request is at the front of the queue. A request that is retried sends its
 RETRY through the slice's RSP out queue like any response. With RSP out ready
 at every port, the RETRY of a request held for the full 64 cycles is valid at
@@ -1135,9 +1135,9 @@ R), or I when P - R is empty, and U(R) becomes I. Data that the home takes
 is written into the SLC, into the hit way or a newly allocated way. A new
 way is an invalid way of the set that no transaction holds when there is
 one, otherwise the pseudo-LRU way among the ways that no transaction holds,
-whose line is evicted (written to memory when dirty). When no way of the set
-can be taken, dirty data is written to memory instead and clean data is
-dropped.
+whose line is evicted (written to memory when dirty). A way whose tag the
+same pass found uncorrectable is not taken. When no way of the set can be
+taken, dirty data is written to memory instead and clean data is dropped.
 
 .. list-table::
    :header-rows: 1

@@ -505,14 +505,3 @@ each.
        can keep the class's free entries unused for up to the 64 cycles of
        the hold, after which the held request is accepted or retried. Found
        in the retry grant review (Lisburn-HN Design Review), not run.
-   * - 28
-     - Two rules of the interface specification are kept more narrowly by
-       the RTL than they are stated
-     - The SLC way that a fill takes leaves out a way whose tag was found
-       uncorrectable in that pass, so after an uncorrectable tag error the
-       data can go to memory, or be dropped when clean, where the rule would
-       take that way. Only a double-bit tag error, which is fatal, reaches
-       it. The hold for the lookup backlog counts the chain heads that wait
-       for a lookup, heads woken after a replay included, and compares the
-       count one cycle late, where the rule counts the transactions that
-       wait for their first lookup. Found by reading the RTL, not run.
