@@ -485,16 +485,17 @@ each.
        each end, which the chiplet must meet. Timing every port between
        units on the joined routed netlists has not been run.
    * - 26
-     - An injection's done can cancel a new arming, and a new arming of the
-       SLC data array keeps the earlier DOUBLE
+     - An INJ_CTRL write with ARM = 1 in the three cycles after an
+       injection is made in a slice can lose that slice's new arming
      - The configuration block clears PENDING on a slice's done without
-       telling which arming it belongs to, so an INJ_CTRL write with ARM = 1
-       within about two cycles after an injection is made can be cleared by
-       that injection's done, and the new injection is then never made. The
-       SLC data array takes DOUBLE when its arming rises, so a write of
-       INJ_CTRL with ARM = 1, ARRAY = 2 and another DOUBLE while PENDING stays
-       set keeps the earlier DOUBLE. The pipeline reads DOUBLE in every
-       cycle. Found by reading the RTL, not run.
+       telling which arming it belongs to, and a write of INJ_CTRL wins over
+       a done of the same cycle. A write with ARM = 1 made in the cycle of
+       the injection or the one after it is cleared by that injection's
+       done, so PENDING falls and the new injection is never made. A write
+       made two cycles after the injection drops the done, and PENDING then
+       stays set with no injection made, because the array that made the
+       injection holds it as made until PENDING falls. Writing ARM = 0 ends
+       that state. Found by reading the RTL, not run.
    * - 27
      - Free entries of a class at its grant limit can stay unused while a
        back-invalidation or maintenance entry holds the link CAM
