@@ -579,6 +579,15 @@ The register and RAS tests are given in the following table.
        corrected error of that slice with syndrome 0x07, with no data
        class logged, and a data write and read after it must stay clean.
      - fails
+   * - inj_redouble_data
+     - An SLC data arming is loaded again with the other DOUBLE while
+       PENDING is set, in each slice and in both orders, and the next
+       whole-line write must make the injection of the second arming. A read
+       from another port must log exactly one DATA_CORR event captured with
+       syndrome 0x07 and return the written data, or one DATA_UNCORR event
+       captured with syndrome 0x0C and return beat 0 poisoned, and nothing
+       else.
+     - passes in both simulators, not yet in a CI run
    * - reg_capture_hold
      - A MEM_READ capture holds the first error through a second event and
        writes of the other status bits and of the counter, and is loaded

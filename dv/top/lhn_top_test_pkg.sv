@@ -445,6 +445,7 @@ package lhn_top_test_pkg;
         "reg_maint_before_init":  reg_maint_before_init();
         "reg_inject":             reg_inject();
         "inj_cancel_data":        inj_cancel_data();
+        "inj_redouble_data":      inj_redouble_data();
         "reg_irq":                reg_irq();
         "io_bursts":              io_bursts();
         "io_page_burst":          io_page_burst();

@@ -333,8 +333,8 @@
       o    = env.rn[0].issue_write(line, 1'b1, data, '1);
       env.wait_op(o);
       run_op(1, OP_RD_SHARED, line, o);
-      $display("inj_cancel_data: %0s: read of %0s returned poison %02b resp_err %02b, data %0s", what,
-               lhn_addr_str(line), o.rpoison, o.rerr, (o.rdata == data) ? "as written" : "not as written");
+      $display("%0s: %0s: read of %0s returned poison %02b resp_err %02b, data %0s", name, what, lhn_addr_str(line),
+               o.rpoison, o.rerr, (o.rdata == data) ? "as written" : "not as written");
       if (o.rpoison != 0 || o.rerr != 0 || o.rdata != data) flaws++;
       release_line(line);
     endtask
@@ -347,19 +347,19 @@
       bit [31:0] regs[4];
       settle();
       read_reg(REG_ERR_STATUS, status);
-      $display("inj_cancel_data: %0s: ERR_STATUS %08h, expected %08h", what, status, status_expected);
+      $display("%0s: %0s: ERR_STATUS %08h, expected %08h", name, what, status, status_expected);
       if (status != status_expected) flaws++;
       for (int cls = 0; cls < int'(NUM_ERR_CLASSES); cls++) begin
         read_reg(err_count(cls), count);
         if ((count != 0) != status_expected[cls]) begin
-          $display("inj_cancel_data: %0s: ERR_COUNT[%0d] is %0d", what, cls, count);
+          $display("%0s: %0s: ERR_COUNT[%0d] is %0d", name, what, cls, count);
           flaws++;
         end
       end
       for (int cls = int'(ERR_DATA_CORR); cls <= int'(ERR_DATA_UNCORR); cls++) begin
         read_capture(cls, regs);
         if (regs[3][31] != status_expected[cls]) begin
-          $display("inj_cancel_data: %0s: CAPTURE_INFO[%0d] is %08h", what, cls, regs[3]);
+          $display("%0s: %0s: CAPTURE_INFO[%0d] is %08h", name, what, cls, regs[3]);
           flaws++;
         end
       end
@@ -457,6 +457,103 @@
         index++;
       end
       check(flaws == 0, $sformatf("%0d flaws after cancelled data injections", flaws));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Data injection armed again
+    // -------------------------------------------------------------------------
+
+    // Port 0 writes a whole line while a data injection is pending in its
+    // slice, and port 1 reads it back. Word 0 of beat 0 takes the injection.
+    // An uncorrectable word is returned with poison on its beat and its data
+    // bits are not checked, and every other word must read as written.
+    task write_read_injected(lhn_laddr_t line, bit double_bit, string what, ref int flaws);
+      lhn_rn_op  o;
+      lhn_line_t data;
+      lhn_line_t compared;
+      bit [1:0]  poison;
+      data = rng.line();
+      o    = env.rn[0].issue_write(line, 1'b1, data, '1);
+      env.wait_op(o);
+      await_pending(2, double_bit, 4'(1 << slice_of_l(line)), 4'h0, $sformatf("%0s: after the write", what));
+
+      // Read
+      if (double_bit) env.ref_home.poison_home(env.ref_home.get_line(line), 8'h01);
+      run_op(1, OP_RD_SHARED, line, o);
+      compared = '1;
+      if (double_bit) compared[WORD_WIDTH-1:0] = '0;
+      poison = double_bit ? 2'b01 : 2'b00;
+      $display("%0s: %0s: read of %0s returned poison %02b resp_err %02b, data %0s", name, what, lhn_addr_str(line),
+               o.rpoison, o.rerr, (((o.rdata ^ data) & compared) == 0) ? "as written" : "not as written");
+      if (o.rpoison != poison || o.rerr != 0 || ((o.rdata ^ data) & compared) != 0) flaws++;
+      release_line(line);
+    endtask
+
+    // Count and capture of one data class after the read of a line by port 1
+    task expect_data_capture(int cls, lhn_laddr_t line, bit [7:0] syndrome, string what, ref int flaws);
+      bit [31:0] regs[4];
+      bit [31:0] count;
+      bit [31:0] location;
+      bit [31:0] info;
+      settle();
+      read_reg(err_count(cls), count);
+      read_capture(cls, regs);
+      location = {7'h0, 5'd1, 2'b00, 2'(slice_of_l(line)), 4'h0, 1'b0, 11'(line[9:0])};
+      info     = {1'b1, 19'h0, 4'(OP_RD_SHARED), syndrome};
+      $display("%0s: %0s: ERR_COUNT[%0d] %0d, capture ADDR %04h_%08h LOC %08h INFO %08h", name, what, cls, count,
+               regs[1][15:0], regs[0], regs[2], regs[3]);
+      if (count != 1) flaws++;
+      if ({regs[1], regs[0]} != 64'(lhn_addr_of(line)) || (regs[2] & ~32'h0000_F000) != location ||
+          regs[3] != info) begin
+        $display("%0s: %0s: expected capture ADDR %012h LOC %08h (any way) INFO %08h", name, what, lhn_addr_of(line),
+                 location, info);
+        flaws++;
+      end
+    endtask
+
+    // An SLC data arming loaded again with the other DOUBLE while its
+    // PENDING bit is still set makes the injection of the second arming. For
+    // each order and slice, a whole-line write and a read of it from another
+    // port log exactly one corrected word with syndrome 0x07 and return the
+    // written data, or one uncorrectable word with syndrome 0x0C and beat 0
+    // poisoned.
+    task inj_redouble_data();
+      int    flaws;
+      int    case_flaws;
+      int    index;
+      string what;
+      flaws = 0;
+      index = 0;
+      expect_logged(32'h0, "after initialization", flaws);
+
+      for (int double_bit = 0; double_bit < 2; double_bit++) begin
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          lhn_laddr_t line;
+          bit [3:0]   mask;
+          int         cls;
+          line       = cancel_line(index, s, 0);
+          mask       = 4'(1 << s);
+          cls        = ecc_class(2, 1'(double_bit));
+          case_flaws = 0;
+          what       = $sformatf("DOUBLE %0d then %0d slice %0d", 1 - double_bit, double_bit, s);
+
+          // Two armings with no data write between them
+          write_reg(REG_INJ_CTRL, inj_ctrl(1'b1, 2, 1'(1 - double_bit), mask));
+          expect_inj(inj_status(2, 1'(1 - double_bit), mask, mask), $sformatf("%0s: first arming", what));
+          env.wait_cycles(4);
+          write_reg(REG_INJ_CTRL, inj_ctrl(1'b1, 2, 1'(double_bit), mask));
+          expect_inj(inj_status(2, 1'(double_bit), mask, mask), $sformatf("%0s: second arming", what));
+
+          write_read_injected(line, 1'(double_bit), what, case_flaws);
+          expect_data_capture(cls, line, (double_bit != 0) ? InjectDoubleSyndrome : InjectSingleSyndrome, what,
+                              case_flaws);
+          expect_logged(32'(1) << cls, what, case_flaws);
+          $display("%0s: %0s: %0s", name, what, (case_flaws == 0) ? "as specified" : "FLAWED");
+          flaws += case_flaws;
+          index++;
+        end
+      end
+      check(flaws == 0, $sformatf("%0d flaws after data injections armed again with the other DOUBLE", flaws));
     endtask
 
     // -------------------------------------------------------------------------
