@@ -231,7 +231,7 @@ tests are given in the following table.
    * - dt_binv_pool
      - Back-invalidations of six full SF sets at once, with snoop answers
        held back 20 cycles
-     - passes in the second simulator
+     - passes
    * - dt_binv_pool_slow
      - The same with snoop answers held back 100 cycles
      - passes
@@ -245,7 +245,7 @@ tests are given in the following table.
    * - dt_slc_cells
      - A1 on a clean SLC copy, O1 on clean and dirty SLC copies with and
        without sharers
-     - passes in the second simulator
+     - passes
 
 Corner cases of the requirements
 --------------------------------
@@ -509,7 +509,7 @@ message changes no line. The tests are given in the following table.
      - passes
    * - perr_fwd_unique_no_data
      - FWD_NO_DATA for a FWD_UNIQUE
-     - passes in the second simulator
+     - passes
    * - perr_once_no_data
      - FWD_NO_DATA for the ONCE of an I/O read
      - passes
@@ -527,7 +527,7 @@ message changes no line. The tests are given in the following table.
        row O3) and CLEAN (answered M in row C3). The read, write or I/O read
        must carry the holder's data, and a later request relies on the
        replacement state.
-     - passes in both simulators, not yet in a CI run
+     - passes
    * - perr_owner_no_data_b
      - OWNER_NO_DATA in row B2, where the back-invalidated line reads back
        poisoned from the SLC, and in row C2, where memory takes zero data
@@ -535,7 +535,7 @@ message changes no line. The tests are given in the following table.
        R6) invalidates both and reads zero without poison. One INV_DATA
        answer in row R8 with both errors adds two to PROTO_COUNT and
        ERR_COUNT and is captured as BAD_SNP_STATE.
-     - passes in both simulators, not yet in a CI run
+     - passes
 
 Registers and RAS
 -----------------
@@ -578,7 +578,7 @@ The register and RAS tests are given in the following table.
        must be made on the next write of its array and logged as a
        corrected error of that slice with syndrome 0x07, with no data
        class logged, and a data write and read after it must stay clean.
-     - fails
+     - passes
    * - inj_redouble_data
      - An SLC data arming is loaded again with the other DOUBLE while
        PENDING is set, in each slice and in both orders, and the next
@@ -587,7 +587,7 @@ The register and RAS tests are given in the following table.
        syndrome 0x07 and return the written data, or one DATA_UNCORR event
        captured with syndrome 0x0C and return beat 0 poisoned, and nothing
        else.
-     - passes in both simulators, not yet in a CI run
+     - passes
    * - reg_capture_hold
      - A MEM_READ capture holds the first error through a second event and
        writes of the other status bits and of the counter, and is loaded
@@ -616,7 +616,7 @@ The register and RAS tests are given in the following table.
      - passes
    * - reg_maint_before_init
      - START during initialization refused
-     - passes in the second simulator
+     - passes
    * - reg_address_map
      - Every word of the 4 KB APB space read, and every unaligned address of
        a register. Register offsets answer without an error, every other
@@ -624,7 +624,7 @@ The register and RAS tests are given in the following table.
        unmapped and unaligned address must be refused and leave every
        register as read before. All ones written to each RW register then
        read back in its listed fields only.
-     - passes in both simulators, not yet in a CI run
+     - passes
    * - reg_maint_status
      - MAINT_STATUS read back to back through FLUSH, CLEAN of one 4 KB page,
        CLEAN_INV of one line and CLEAN of an empty range on an idle block.
@@ -635,7 +635,7 @@ The register and RAS tests are given in the following table.
        maintenance register are written, each write must be refused and
        leave its register unchanged, REFUSED must be set, and the next
        accepted START must clear it.
-     - passes in both simulators, not yet in a CI run
+     - passes
 
 Each error class is provoked by its own test, which reads ERR_STATUS,
 IRQ_STATUS, ``hn_irq``, ERR_COUNT and the capture block over APB, checks
@@ -741,13 +741,13 @@ The I/O port tests are given in the following table.
      - With R held, 65 one-line reads are offered, and the port must take
        exactly 64. The same for writes with B held. All complete once the
        responses are let go.
-     - passes in both simulators, not yet in a CI run
+     - passes
    * - io_errors
      - SLVERR from memory errors and poisoned data, exclusive access
      - passes
    * - io_page_burst
      - INCR bursts over one whole 4 KB page, 64 lines each
-     - passes in the second simulator
+     - passes
    * - io_wrap_ring
      - A wrapping write of four lines whose slots cross the end of the
        write slot ring, read back
@@ -771,7 +771,7 @@ The I/O port tests are given in the following table.
        Each read must return the owner's data exactly, both beats must be
        checked by the reference against the owner's values, and the owner
        keeps its copy and state.
-     - passes in both simulators, not yet in a CI run
+     - passes
 
 Reset
 -----
@@ -808,13 +808,11 @@ The block has one reset. The reset tests are given in the following table.
        within 602 cycles of the end of reset (600 and the read's own two),
        and the credits of all 48 links start in one cycle, within 20 cycles
        after it.
-     - passes in both simulators, not yet in a CI run
+     - passes
    * - rst_init_memory_quiet
      - The same reads, with no memory valid, BREADY or RREADY in or before a
        cycle whose read finds a slice initializing
-     - passes in both simulators. It failed in both on the RTL of commit
-       6ceead5, whose memory masters took their own slice's flag and raised
-       BREADY and RREADY two cycles before INIT_STATUS read 0xF
+     - passes
 
 Rules given a check
 -------------------
@@ -1064,7 +1062,7 @@ flops started from random values. They are given in the following table.
      - Large footprint with many evictions and stores, memory writes of
        350 to 400 cycles, so that the write table and the write-back buffer
        fill
-     - passes in the second simulator
+     - passes
 
 Injected data errors under traffic
 ----------------------------------
