@@ -13,6 +13,9 @@ top=${TOP:-lhn_top}
 params=${PARAMS:-}
 threads=${SYNTH_THREADS:-2}
 stages=${SYNTH_STAGES:-}
+# High effort for the full top, whose deepest tracker paths miss at the default by some
+# tens of ps; an empty value, as the unit layouts give, keeps the default
+effort=${SYNTH_EFFORT-high}
 # The constraints choose each port budget by the unit
 export DESIGN_NAME=$top
 time_limit=${SYNTH_TIME_LIMIT:-5400}
@@ -167,7 +170,7 @@ for item in $params; do read_options+=(-parameter "$item"); done
   echo "set_reset_inputs rst_n"
   echo "read_rtl ${read_options[*]} {${sources[*]}}"
   echo "read_sdc {$sdc}"
-  echo "synthesize $stage_option"
+  echo "synthesize${effort:+ -effort $effort} $stage_option"
   echo "report_results > {$out/results.rpt}"
   echo "report_estimate -path_count 12 > {$out/estimate.rpt}"
   echo "report_checks -path_count 1 > {$out/worst_path.rpt}"

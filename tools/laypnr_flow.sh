@@ -58,7 +58,7 @@ run_unit() {
   local list
   list=$(make -s -f "$config" --eval "print-list: ; @echo \$(LHN_LIST_$top)" print-list) ||
     { fail "cannot read LHN_LIST_$top from $config"; return 1; }
-  SYNTH_STAGES=1 TOP=$top LIST=$list "$root/tools/gatesyn_synth.sh" >/dev/null ||
+  SYNTH_STAGES=1 SYNTH_EFFORT= TOP=$top LIST=$list "$root/tools/gatesyn_synth.sh" >/dev/null ||
     { fail "synthesis failed, see build/synth/$top/summary.txt"; return 1; }
 
   # The netlist stands in for the flow's own synthesis, which -o keeps from running
