@@ -160,8 +160,11 @@ have testbenches in ``dv/unit/common``.
        record against the entry that caused the read. One bank's requester
        reads held behind long stretches of DAT out back-pressure while the
        other banks read and write (data_bank_stall), and a reset with reads
-       and writes in flight. The unloaded read takes 4 cycles from request
-       to first beat.
+       and writes in flight. Injected errors are read back, with armings
+       cancelled or cut short, and with DOUBLE changed while armed, also in
+       the cycle of the write, where the stored code word must carry the
+       injection of the DOUBLE then held. The unloaded read takes 4 cycles
+       from request to first beat.
      - in the tree, status kept by the test lists
    * - Tracker
      - Pools, chains, retry FIFOs, grant order, reservations, claim

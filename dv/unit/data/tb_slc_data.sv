@@ -600,6 +600,19 @@ module tb_slc_data;
     data_armed_before <= cfg.inj_arm && (cfg.inj_array == INJ_DATA);
   end
 
+  // DOUBLE of the last two cycles, kept at a done for the injection's cycle and the one before
+  logic [1:0] double_history;
+  logic       double_made;
+  logic       double_before_made;
+
+  always @(posedge clk) begin
+    if (da_cfg_inj_done) begin
+      double_made        <= double_history[0];
+      double_before_made <= double_history[1];
+    end
+    double_history <= {double_history[0], cfg.inj_double};
+  end
+
   // Write sequencer state: the line being written and its next beat
   int         write_line;
   int         write_id;
@@ -1177,6 +1190,145 @@ module tb_slc_data;
   endtask
 
   // ---------------------------------------------------------------------------
+  // DOUBLE changed while armed
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [BEAT_CODE_WIDTH-1:0] stored_beat(input int line, input logic beat);
+    int macro_row;
+    macro_row = int'({line_set[line][SLC_SET_WIDTH-1:BANK_WIDTH], line_way[line], beat});
+    case (int'(line_set[line][BANK_WIDTH-1:0]))
+      0:       return u_dut.g_bank[0].u_ram.g_flop.memory_q[macro_row];
+      1:       return u_dut.g_bank[1].u_ram.g_flop.memory_q[macro_row];
+      2:       return u_dut.g_bank[2].u_ram.g_flop.memory_q[macro_row];
+      default: return u_dut.g_bank[3].u_ram.g_flop.memory_q[macro_row];
+    endcase
+  endfunction
+
+  // A line written whole against the reference code, with data bit 0 of word 0
+  // of beat 0 inverted, and bit 1 as well for a double error
+  task automatic check_injected_line(input int line, input bit double, input string what);
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      int                         row;
+      logic [BEAT_CODE_WIDTH-1:0] stored;
+      row    = row_of(line_set[line], line_way[line], 1'(beat));
+      stored = stored_beat(line, 1'(beat));
+      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+        logic [LaneBits-1:0] expected;
+        expected = code_lane(model_data[row][word*WORD_WIDTH+:WORD_WIDTH], model_poison[row][word]);
+        if ((beat == 0) && (word == 0)) expected ^= double ? LaneBits'(3) : LaneBits'(1);
+        if (stored[word*WORD_CODE_WIDTH+:LaneBits] !== expected) begin
+          fail($sformatf("%s: beat %0d word %0d stored %h, expected %h (%0s injection)", what, beat,
+                         word, stored[word*WORD_CODE_WIDTH+:LaneBits], expected,
+                         double ? "double" : "single"));
+        end
+      end
+    end
+  endtask
+
+  // DOUBLE is changed once or three times while the arming stays up, so the
+  // request does not rise again, and the line is then written whole. The word
+  // takes the injection of the DOUBLE held when it is written, in both orders.
+  task automatic double_changed_while_armed();
+    for (int round = 0; round < 8; round++) begin
+      int    line;
+      int    row;
+      bit    armed_double;
+      bit    write_double;
+      string what;
+      line         = below(Lines);
+      armed_double = 1'(round % 2);
+      write_double = !armed_double;
+      what         = $sformatf("armed with DOUBLE %0d, written with %0d", armed_double, write_double);
+      clean_write  = 1'b1;
+      cfg.inj_arm    <= 1'b1;
+      cfg.inj_array  <= INJ_DATA;
+      cfg.inj_double <= armed_double;
+      repeat (2 + below(4)) step(1'b0, 1'b0, -1);
+      for (int change = 0; change < ((round < 4) ? 1 : 3); change++) begin
+        cfg.inj_double <= (change % 2 == 0) ? write_double : armed_double;
+        repeat (1 + below(4)) step(1'b0, 1'b0, -1);
+      end
+      write_line_now(line, 0);
+      clean_write = 1'b0;
+      drain();
+      cfg.inj_arm <= 1'b0;
+      step(1'b0, 1'b0, -1);
+      if (!inject_seen) fail($sformatf("%s: injection not reported done", what));
+      inject_seen = 1'b0;
+      check_injected_line(line, write_double, what);
+      row = row_of(line_set[line], line_way[line], 1'b0);
+      model_inject[row][0] = write_double ? INJ_DOUBLE : INJ_SINGLE;
+      read_back(line);
+    end
+    $display("tb_slc_data: DOUBLE changed while armed before 8 line writes, 4 in each order");
+  endtask
+
+  // DOUBLE is inverted in every cycle from the start of the line, or from a
+  // cycle earlier, until the injection is made, so it changes in the very cycle
+  // that the beat is written. Done follows the injection by a cycle, which
+  // places that cycle. Rounds go on until the write has taken each DOUBLE
+  // against the other one at the arming, and once one order is seen the arming
+  // takes the DOUBLE of the other.
+  task automatic double_changed_at_write();
+    bit against_arming[2];
+    int rounds;
+    against_arming = '{1'b0, 1'b0};
+    rounds         = 0;
+    while ((rounds < 8) || !(against_arming[0] && against_arming[1])) begin
+      int    line;
+      int    row;
+      int    guard;
+      bit    armed_double;
+      string what;
+      if (rounds == 32) begin
+        fail("the write never took both values of DOUBLE against the arming's");
+        break;
+      end
+      rounds++;
+      line         = below(Lines);
+      armed_double = chance(50);
+      if (against_arming[0] != against_arming[1]) armed_double = !against_arming[0];
+      clean_write  = 1'b1;
+      cfg.inj_arm    <= 1'b1;
+      cfg.inj_array  <= INJ_DATA;
+      cfg.inj_double <= armed_double;
+      step(1'b0, 1'b0, -1);
+      step(1'b0, 1'b0, -1);
+      if (chance(50)) begin
+        cfg.inj_double <= !armed_double;
+        step(1'b0, 1'b0, -1);
+      end
+      write_mode = 0;
+      start_write(line, free_id(), 0);
+      guard = 0;
+      while (!inject_seen && (guard < 200)) begin
+        cfg.inj_double <= !cfg.inj_double;
+        step(1'b0, 1'b0, -1);
+        guard++;
+      end
+      while (write_id >= 0 || trk_da_wr_valid) step(1'b0, 1'b0, -1);
+      clean_write = 1'b0;
+      drain();
+      cfg.inj_arm <= 1'b0;
+      step(1'b0, 1'b0, -1);
+      if (!inject_seen) begin
+        fail("DOUBLE toggled: injection not reported done");
+        continue;
+      end
+      inject_seen = 1'b0;
+      what = $sformatf("armed with DOUBLE %0d, toggled to %0d in the cycle of the write",
+                       armed_double, double_made);
+      if (double_before_made == double_made) fail($sformatf("%s: DOUBLE did not change", what));
+      if (double_made != armed_double) against_arming[double_made] = 1'b1;
+      check_injected_line(line, double_made, what);
+      row = row_of(line_set[line], line_way[line], 1'b0);
+      model_inject[row][0] = double_made ? INJ_DOUBLE : INJ_SINGLE;
+      read_back(line);
+    end
+    $display("tb_slc_data: DOUBLE toggled in every cycle through %0d line writes", rounds);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
 
@@ -1359,6 +1511,8 @@ module tb_slc_data;
     drain();
     cancelled_injections();
     injection_cut_short();
+    double_changed_while_armed();
+    double_changed_at_write();
     if (event_expect.size() != 0)
       fail($sformatf("%0d expected events never seen", event_expect.size()));
 
