@@ -45,18 +45,21 @@ each.
 
    * - 1
      - The full top meets 480 MHz at the slow corner in the synthesis
-       estimate only, by 3.3 ps
-     - Measured by ``make synth`` once on the RTL as shipped (commit
-       f4f11c4), estimate after buffering, 2,152,350 cells, 430,457
-       registers and 2,584,804 um2, with 3.3 ps of setup slack, in 771 s on
-       a machine shared with layout runs. Its worst path (44 levels) runs
-       from the tracker's request buffer through the request stage's
-       acceptance to the phase register of an entry. The RTL of commit
-       ea8118d, before the two line bucket tables and the grant limit, gave
-       10.2 ps on a path from ``fab_port_dati_ready``. Slack on single paths
-       has moved by 20 to 50 ps between runs of slightly different RTL, so
-       the margin is small against that spread. The full top has not been
-       laid out, so no routed timing exists.
+       estimate only, by 0.5 ps and at high effort
+     - Measured by ``make synth`` on the RTL as shipped (commit e697c4c):
+       estimate after buffering, 2,085,533 cells, 430,449 registers and
+       2,581,519 um2, with 0.5 ps of setup slack, in 465 s on two threads on
+       a machine shared with simulation runs. Its worst path runs from the
+       pointer of the top's RSP in FIFO to the output ``port_fab_rspi``
+       (5 levels, under the 0.30 share of the period that the top's ports
+       leave inside the block). The same RTL at the synthesis tool's default
+       effort misses by 50.1 ps on a path of 45 levels from the tracker's
+       request buffer through the request stage's acceptance to the phase
+       register of an entry, where commit f4f11c4, whose RTL differs in the
+       data array's injection alone, met by 3.3 ps. Slack on that path moves
+       by tens of ps with any change of the text, so the margin is small
+       against that spread. The full top has not been laid out, so no routed
+       timing exists.
    * - 2
      - ``.ci/run`` misses its 30-minute aim on 2 cores, and the tree as
        shipped was not timed there
