@@ -424,11 +424,10 @@ each.
    * - 22
      - bw_slc_hit_d64 meets the throughput target with no margin, and
        misses it on seed 4
-     - On the RTL as shipped (commit f4f11c4) bw_slc_hit_d64 measured 3.20
+     - On the RTL as shipped (commit e697c4c) bw_slc_hit_d64 measured 3.20
        to 3.25 DAT out beats per cycle (median 3.22 to 3.23) on seeds 1 to 19
        and 217 in both simulators, and seed 4 measured just under 3.2 in
-       both.
-       Its listed seed passes. Only one read is pushed per rise of a bank's
+       both. Its listed seed passes. Only one read is pushed per rise of a bank's
        space, so with N passes waiting on a bank each rise costs about N
        passes for one admitted read. A wake of one waiter per rise (with a
        wake for a bank whose space stays set while waiters remain) and a
@@ -456,10 +455,10 @@ each.
    * - 24
      - ``lhn_tracker`` misses WC setup after layout by 301.5 ps, and needs a
        register on the maintenance walk's stall
-     - Laid out once by ``make pnr`` on the RTL as shipped (commit f4f11c4),
-       routed with no violation and proved equal to its RTL, it misses WC
-       setup by 301.5 ps at 952 ends (total -121,192.1 ps) and meets hold and
-       BC setup (Lisburn-HN Physical Design, layout results). Its worst ends
+     - Laid out once by ``make pnr`` on the tree of commit f4f11c4, whose
+       tracker RTL is that shipped, routed with no violation and proved
+       equal to its RTL, it misses WC setup by 301.5 ps at 952 ends (total
+       -121,192.1 ps) and meets hold and BC setup (Lisburn-HN Physical Design, layout results). Its worst ends
        are the issue and entry registers reached from ``maint_trk_stall``,
        whose path takes 1,094.7 ps in the tracker against the 793.2 ps that
        its share of 0.60 leaves. The walk's feedthrough from the pipeline's

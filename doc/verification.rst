@@ -1310,10 +1310,10 @@ fair_one_line   First-arrival order, one retry at most       ``make test``   pas
 Seed runs of the targets
 ------------------------
 
-The targets of the RTL as shipped (commit f4f11c4) were run on seeds 1 to 19
+The targets of the RTL as shipped (commit e697c4c) were run on seeds 1 to 19
 and the seed of each test list line, in both simulators, with the runner of
-``make test`` given a list of those seeds, three runs at a time on cores
-shared with layout runs. Each row of the following table gives 20 runs per
+``make test`` given a list of those seeds, four runs at a time in each
+simulator on cores shared with other simulation runs. Each row of the following table gives 20 runs per
 simulator. The two simulators gave the same figure on every seed. Every run
 passed except bw_slc_hit_d64 on seed 4, which measured just under 3.2 (shown
 rounded as 3.20) in both simulators. At depth 64 ten seeds measured 3.22 or

@@ -71,11 +71,12 @@ The tools that run each step, and their versions, are listed in
 ## Results
 
 The targets are the specification's. The figures below were measured on the
-RTL as shipped (commit f4f11c4) by the named top-level tests, with the runner
+RTL as shipped (commit e697c4c) by the named top-level tests, with the runner
 of `make test`, on seeds 1 to 19 and the seed of each test's line in
 `dv/top/tests.txt`, in Verilator and in the second simulator. Both
-simulators gave the same figure on every seed. The latency rows give the worst figure over the seeds, and
-the throughput rows the minimum, median and maximum. The clock was measured
+simulators gave the same figure on every seed. The latency rows give the
+worst figure over the seeds, and the throughput rows the minimum, median and
+maximum. The clock was measured
 by `make synth` on the full top at the slow corner of the reference flow, and
 the layouts by `make pnr`. Open items are in
 [doc/known_issues.rst](doc/known_issues.rst).
