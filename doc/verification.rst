@@ -163,8 +163,10 @@ have testbenches in ``dv/unit/common``.
        and writes in flight. Injected errors are read back, with armings
        cancelled or cut short, and with DOUBLE changed while armed, also in
        the cycle of the write, where the stored code word must carry the
-       injection of the DOUBLE then held. The unloaded read takes 4 cycles
-       from request to first beat.
+       injection of the DOUBLE then held. An arming that rises in the cycle
+       of a beat write, or one cycle before it, must corrupt that beat's code
+       word and no other while it stays set over further line writes. The
+       unloaded read takes 4 cycles from request to first beat.
      - in the tree, status kept by the test lists
    * - Tracker
      - Pools, chains, retry FIFOs, grant order, reservations, claim

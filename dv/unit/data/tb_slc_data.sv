@@ -566,6 +566,7 @@ module tb_slc_data;
   bit                              inject_seen;
   bit                              data_armed_before;
   bit                              clean_write;
+  bit                              write_steady;
   bit                              poison_word0;
   bit                              ignore_events;
   int                              read_force_line;
@@ -579,6 +580,7 @@ module tb_slc_data;
     inject_seen       = 1'b0;
     data_armed_before = 1'b0;
     clean_write       = 1'b0;
+    write_steady      = 1'b0;
     poison_word0      = 1'b0;
     ignore_events     = 1'b0;
     read_force_line   = -1;
@@ -611,6 +613,48 @@ module tb_slc_data;
       double_before_made <= double_history[1];
     end
     double_history <= {double_history[0], cfg.inj_double};
+  end
+
+  // Beat writes to the banks, each with the arming and DOUBLE of its cycle, and the cycles of
+  // the arming's rise and of every done. Counted here, as step() counts its cycles in a process
+  // of its own at the same edge.
+  typedef struct {
+    longint unsigned when;
+    int              bank;
+    bit              armed;
+    bit              double;
+  } bank_write_t;
+
+  bit              record_writes;
+  bank_write_t     bank_writes    [$];
+  longint unsigned done_cycles    [$];
+  longint unsigned arming_rose;
+  longint unsigned monitor_cycle;
+  bit              armed_last;
+
+  initial begin
+    record_writes = 1'b0;
+    monitor_cycle = 0;
+    armed_last    = 1'b0;
+  end
+
+  logic                 armed_now;
+  logic [NUM_BANKS-1:0] bank_pops;
+  assign armed_now = cfg.inj_arm && (cfg.inj_array == INJ_DATA);
+  assign bank_pops = u_dut.write_pop;
+
+  always @(posedge clk) begin
+    monitor_cycle <= monitor_cycle + 1;
+    if (record_writes) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (bank_pops[bank]) begin
+          bank_writes.push_back('{monitor_cycle, bank, armed_now, cfg.inj_double});
+        end
+      end
+      if (armed_now && !armed_last) arming_rose <= monitor_cycle;
+      if (da_cfg_inj_done) done_cycles.push_back(monitor_cycle);
+    end
+    armed_last <= armed_now;
   end
 
   // Write sequencer state: the line being written and its next beat
@@ -745,7 +789,7 @@ module tb_slc_data;
     if (trk_da_wr_valid && !write_taken) begin
       trk_da_wr_valid <= 1'b1;
     end else if (write_id >= 0) begin
-      trk_da_wr_valid <= chance(70);
+      trk_da_wr_valid <= chance(70) || write_steady;
       trk_da_wr       <= write_next;
     end else if (allow_writes && chance(write_pct) && (free_id() >= 0)) begin
       int line;
@@ -1205,8 +1249,10 @@ module tb_slc_data;
   endfunction
 
   // A line written whole against the reference code, with data bit 0 of word 0
-  // of beat 0 inverted, and bit 1 as well for a double error
-  task automatic check_injected_line(input int line, input bit double, input string what);
+  // of the given beat inverted, and bit 1 as well for a double error. Beat -1
+  // leaves the line clean.
+  task automatic check_injected_line(input int line, input int injected_beat, input bit double,
+                                     input string what);
     for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
       int                         row;
       logic [BEAT_CODE_WIDTH-1:0] stored;
@@ -1215,11 +1261,14 @@ module tb_slc_data;
       for (int word = 0; word < WORDS_PER_BEAT; word++) begin
         logic [LaneBits-1:0] expected;
         expected = code_lane(model_data[row][word*WORD_WIDTH+:WORD_WIDTH], model_poison[row][word]);
-        if ((beat == 0) && (word == 0)) expected ^= double ? LaneBits'(3) : LaneBits'(1);
+        if ((beat == injected_beat) && (word == 0)) begin
+          expected ^= double ? LaneBits'(3) : LaneBits'(1);
+        end
         if (stored[word*WORD_CODE_WIDTH+:LaneBits] !== expected) begin
-          fail($sformatf("%s: beat %0d word %0d stored %h, expected %h (%0s injection)", what, beat,
-                         word, stored[word*WORD_CODE_WIDTH+:LaneBits], expected,
-                         double ? "double" : "single"));
+          fail($sformatf("%s: beat %0d word %0d stored %h, expected %h (%0s)", what, beat, word,
+                         stored[word*WORD_CODE_WIDTH+:LaneBits], expected,
+                         (beat != injected_beat) ? "clean" :
+                         (double ? "double injection" : "single injection")));
         end
       end
     end
@@ -1255,7 +1304,7 @@ module tb_slc_data;
       step(1'b0, 1'b0, -1);
       if (!inject_seen) fail($sformatf("%s: injection not reported done", what));
       inject_seen = 1'b0;
-      check_injected_line(line, write_double, what);
+      check_injected_line(line, 0, write_double, what);
       row = row_of(line_set[line], line_way[line], 1'b0);
       model_inject[row][0] = write_double ? INJ_DOUBLE : INJ_SINGLE;
       read_back(line);
@@ -1320,12 +1369,151 @@ module tb_slc_data;
                        armed_double, double_made);
       if (double_before_made == double_made) fail($sformatf("%s: DOUBLE did not change", what));
       if (double_made != armed_double) against_arming[double_made] = 1'b1;
-      check_injected_line(line, double_made, what);
+      check_injected_line(line, 0, double_made, what);
       row = row_of(line_set[line], line_way[line], 1'b0);
       model_inject[row][0] = double_made ? INJ_DOUBLE : INJ_SINGLE;
       read_back(line);
     end
     $display("tb_slc_data: DOUBLE toggled in every cycle through %0d line writes", rounds);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Arming placed against the beat writes
+  // ---------------------------------------------------------------------------
+
+  // The arming rises 0 to 11 cycles into a round whose first line starts at
+  // cycle 4 with its beats held valid, so that it meets a beat write in the
+  // write's own cycle, a cycle or more ahead of it, or between or after the
+  // beats. It stays up while one to three more lines are written. The first
+  // code word written while armed takes the injection, every other word stays
+  // clean, and exactly one done follows, a cycle after that write.
+  task automatic arming_against_write();
+    int rises;
+    int start_at;
+    int at_write;
+    int ahead;
+    bit placed_at_write[2];
+    bit placed_ahead[2];
+    rises           = 12;
+    start_at        = 4;
+    at_write        = 0;
+    ahead           = 0;
+    placed_at_write = '{1'b0, 1'b0};
+    placed_ahead    = '{1'b0, 1'b0};
+    for (int round = 0; round < 2 * rises; round++) begin
+      int     lines[$];
+      int     count;
+      int     rise;
+      int     injected;
+      bit     double;
+      longint gap;
+      string  what;
+      lines.delete();
+      rise   = round / 2;
+      double = 1'(round % 2);
+
+      // The first line and one to three more, all different
+      count = 2 + int'(below(3));
+      while (lines.size() < count) begin
+        int  line;
+        bit  taken;
+        line  = below(Lines);
+        taken = 1'b0;
+        foreach (lines[index]) if (lines[index] == line) taken = 1'b1;
+        if (!taken) lines.push_back(line);
+      end
+
+      bank_writes.delete();
+      done_cycles.delete();
+      clean_write    = 1'b1;
+      write_steady   = 1'b1;
+      record_writes  = 1'b1;
+      cfg.inj_array  <= INJ_DATA;
+      cfg.inj_double <= double;
+      for (int tick = 0; (tick <= rise) || (tick <= start_at) || (write_id >= 0) || trk_da_wr_valid;
+           tick++) begin
+        if (tick == rise) cfg.inj_arm <= 1'b1;
+        if (tick == start_at) begin
+          write_mode = 0;
+          start_write(lines[0], free_id(), 0);
+        end
+        step(1'b0, 1'b0, -1);
+      end
+      drain();
+      for (int index = 1; index < count; index++) begin
+        write_line_now(lines[index], 0);
+        drain();
+      end
+      cfg.inj_arm <= 1'b0;
+      repeat (2) step(1'b0, 1'b0, -1);
+      record_writes = 1'b0;
+      write_steady  = 1'b0;
+      clean_write   = 1'b0;
+      inject_seen   = 1'b0;
+
+      // Beat writes in issue order, two per line, each to its line's bank
+      if (bank_writes.size() != 2 * count) begin
+        fail($sformatf("arming risen at cycle %0d: %0d beat writes for %0d lines", rise,
+                       bank_writes.size(), count));
+        continue;
+      end
+      foreach (bank_writes[index]) begin
+        if (bank_writes[index].bank != int'(line_set[lines[index/2]][BANK_WIDTH-1:0])) begin
+          fail($sformatf("arming risen at cycle %0d: beat write %0d in bank %0d, not line %0d's",
+                         rise, index, bank_writes[index].bank, lines[index/2]));
+        end
+      end
+
+      injected = -1;
+      foreach (bank_writes[index]) begin
+        if ((injected < 0) && bank_writes[index].armed) injected = index;
+      end
+      if (injected < 0) begin
+        fail($sformatf("arming risen at cycle %0d: no beat written while armed", rise));
+        continue;
+      end
+      gap  = longint'(bank_writes[injected].when) - longint'(arming_rose);
+      what = $sformatf("arming risen %0s the write of line %0d of %0d, beat %0d, DOUBLE %0d",
+                       (gap == 0) ? "in the cycle of" : $sformatf("%0d cycles ahead of", gap),
+                       injected / 2 + 1, count, injected % 2, bank_writes[injected].double);
+      if (gap == 0) begin
+        placed_at_write[double] = 1'b1;
+        at_write++;
+      end
+      if (gap == 1) begin
+        placed_ahead[double] = 1'b1;
+        ahead++;
+      end
+
+      if (done_cycles.size() != 1) begin
+        fail($sformatf("%s: %0d dones, expected one", what, done_cycles.size()));
+      end else if (done_cycles[0] != bank_writes[injected].when + 1) begin
+        fail($sformatf("%s: done %0d cycles after the write, expected 1", what,
+                       longint'(done_cycles[0]) - longint'(bank_writes[injected].when)));
+      end
+
+      for (int index = 0; index < count; index++) begin
+        int hit_beat;
+        hit_beat = (injected / 2 == index) ? injected % 2 : -1;
+        check_injected_line(lines[index], hit_beat, bank_writes[injected].double,
+                            $sformatf("%s, line %0d", what, index + 1));
+        if (hit_beat >= 0) begin
+          model_inject[row_of(line_set[lines[index]], line_way[lines[index]], 1'(hit_beat))][0] =
+              bank_writes[injected].double ? INJ_DOUBLE : INJ_SINGLE;
+        end
+      end
+      foreach (lines[index]) read_back(lines[index]);
+    end
+    $display("tb_slc_data: arming risen 0 to %0d cycles into %0d rounds, %0d in the cycle of a beat write, %0d a cycle ahead",
+             rises - 1, 2 * rises, at_write, ahead);
+    for (int double = 0; double < 2; double++) begin
+      if (!placed_at_write[double]) begin
+        fail($sformatf("the arming never rose in the cycle of a beat write with DOUBLE %0d", double));
+      end
+      if (!placed_ahead[double]) begin
+        fail($sformatf("the arming never rose a cycle ahead of a beat write with DOUBLE %0d", double));
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1513,6 +1701,7 @@ module tb_slc_data;
     injection_cut_short();
     double_changed_while_armed();
     double_changed_at_write();
+    arming_against_write();
     if (event_expect.size() != 0)
       fail($sformatf("%0d expected events never seen", event_expect.size()));
 
