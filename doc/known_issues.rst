@@ -61,23 +61,18 @@ each.
        against that spread. The full top has not been laid out, so no routed
        timing exists.
    * - 2
-     - ``.ci/run`` misses its 30-minute aim on 2 cores, and the tree as
-       shipped was not timed there
-     - A run of ``.ci/run`` on a clean clone of commit ba8a2e3, pinned to 2
-       cores (``taskset -c 0,1``, empty home directory), took 3,389 s and
-       6,599 s of CPU time, within the limit of 75 minutes set for a 2-core
-       machine, with other work on the remaining cores. Its stages took:
-       lint 98 s, test 3,135 s (6,212 s of CPU time, of which the Verilator
-       builds took about 2,300 s), coverage 5 s, elab 3 s, formal 139 s and
-       mutants 9 s. The tree as shipped adds inj_cancel_data,
-       bw_mem_stream_d16, _d32, _d64 and _d64_settled, tracker_reserve and
-       evict_general_same_cycle, and longer tracker proofs. It was not timed
-       on 2 cores. On a clean clone of commit 2a1c424, whose tests and RTL
-       are those shipped, ``.ci/run`` passed on 8 cores in 2,192 s and
-       10,098 s of CPU time (test 1,971 s, 408 runs passed and the four
-       ``known`` runs failed), reusing the Verilator builds of an earlier run
-       in the same clone that had been stopped, so the figure leaves out most
-       build time.
+     - ``.ci/run`` misses its 30-minute aim on 2 cores
+     - A run of ``.ci/run`` on a clean clone of commit d6dec9b, whose RTL
+       and top-level tests are those shipped, pinned to 2 cores
+       (``taskset -c 0,1``, empty home directory, every compile from an
+       empty cache), passed in 3,446 s and 6,707 s of CPU time, within the
+       limit of 75 minutes set for a 2-core machine. Other processes were
+       kept off those two cores, and the other six ran unit tests for part
+       of the run. Its stages took: lint 96 s, test 3,199 s (6,333 s of CPU
+       time, of which the top-level bench's Verilator build took 981 s of
+       wall time), coverage 3 s, elab 2 s, formal 138 s and mutants 8 s.
+       The tree as shipped adds one round to the data array's unit bench,
+       which was not timed on 2 cores.
    * - 3
      - The formal proofs run at small sizes, and prove the tracker's line
        chains at 3 entries and the I/O write unit with increasing bursts only
@@ -410,15 +405,15 @@ each.
        and keeps 0.33 x 74 cycles, about 24.7 reads, in flight. The 36 reads
        of the target need 1.5 passes per cycle, or 1.0 with no completion
        pass for a read from memory, so the target cannot be met as
-       designed. On the RTL as shipped (commit f4f11c4) the slices run at
+       designed. On the RTL as shipped (commit e697c4c) the slices run at
        that ceiling at every depth the interface allows: bw_mem_stream_d16
        kept 25.1 to 25.4 reads in flight per slice at 2.67 DAT out beats per
        cycle, bw_mem_stream_d32 25.1 to 25.7 at 2.68, and
        bw_mem_stream_d64_settled 25.1 to 25.8 reads at 2.68, on their
        listed seeds in both simulators. A trace of the depth 32 and depth 64
        runs counted exactly one pass per cycle at every slice, with no
-       replay. bw_mem_stream (sequential lines, depth 16) kept 24.6 to 24.7
-       reads per slice on the RTL of commit 829f67f and stays marked
+       replay. bw_mem_stream (sequential lines, depth 16) kept 24.7 reads
+       per slice on the same RTL and stays marked
        ``known`` against the target of 36. Best figure: 25.7 reads in
        flight.
    * - 22
@@ -439,10 +434,11 @@ each.
      - bw_mem_stream_d64 misses its limits of 24.6 reads in flight and
        2.66 beats per cycle in the window that starts 800 cycles after the
        first request
-     - On the RTL as shipped (commit f4f11c4) it measured 24.1 to 25.1 reads
+     - On the RTL as shipped (commit e697c4c) it measured 24.1 to 25.1 reads
        in flight per slice and 2.50 DAT out beats per cycle on its listed
-       seed in both simulators, with every class leaving retry, and 2.48 to
-       2.49 beats on seeds 1 and 2 in Verilator. At depth 64 every requester
+       seed in both simulators, with every class leaving retry. The RTL of
+       commit f4f11c4 gave 2.48 to 2.49 beats on seeds 1 and 2 in
+       Verilator. At depth 64 every requester
        sends 64 of its 80 lines as reads at once, and the numbers of reads
        and EVICTs outstanding then swing with a period of about 1,000 cycles
        (928 to 404 reads) for about 4,000 cycles. The window of the stated

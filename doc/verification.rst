@@ -1609,7 +1609,7 @@ The bw_mem_stream lines of depth 16, 32 and 64 were run on their listed
 seeds with ``make test`` in both simulators, which gave the same figures, on
 the RTL of commit 829f67f, before the line bucket hash was folded above the
 slice bits and the grants of a class were limited to 16, and on the RTL as
-shipped (commit f4f11c4). They are given in the following table, with the
+shipped (commit e697c4c). They are given in the following table, with the
 range over the four slices where a figure is per slice. Longest run is the
 longest run of window cycles in which a slice and class had a retried
 request waiting.
@@ -1620,10 +1620,10 @@ Test                       RTL      Seed  Reads in flight  Beats  Longest run  R
 bw_mem_stream_d16          829f67f  222   25.0 to 25.5     2.66   0            96      fails
 bw_mem_stream_d32          829f67f  223   13.6 to 14.6     1.49   2,500        1,892   fails
 bw_mem_stream_d64          829f67f  224   18.6 to 19.5     2.03   2,500        3,152   fails
-bw_mem_stream_d16          f4f11c4  222   25.1 to 25.4     2.67   0            69      passes
-bw_mem_stream_d32          f4f11c4  223   25.1 to 25.7     2.68   0            153     passes
-bw_mem_stream_d64          f4f11c4  224   24.1 to 25.1     2.50   258 to 300   158     fails
-bw_mem_stream_d64_settled  f4f11c4  226   25.1 to 25.8     2.68   0            169     passes
+bw_mem_stream_d16          e697c4c  222   25.1 to 25.4     2.67   0            69      passes
+bw_mem_stream_d32          e697c4c  223   25.1 to 25.7     2.68   0            153     passes
+bw_mem_stream_d64          e697c4c  224   24.1 to 25.1     2.50   258 to 300   158     fails
+bw_mem_stream_d64_settled  e697c4c  226   25.1 to 25.8     2.68   0            169     passes
 =========================  =======  ====  ===============  =====  ===========  ======  =======
 
 On the RTL of commit 829f67f the GENERAL class of every slice was in retry
@@ -2898,6 +2898,13 @@ the whole run.
      - 3,389 s
      - 6,599 s
      - Test stage 3,135 s. Six other cores loaded (load average 4 to 8).
+   * - Error injection armed from PENDING (commit d6dec9b), coverage in the
+       test stage, every compile from an empty cache
+     - 2
+     - 3,446 s
+     - 6,707 s
+     - Test stage 3,199 s, 410 passed and the four ``known`` runs failed.
+       The other six cores ran unit tests for part of the run
        Five tests failed, fixed or marked in the tree as shipped
 
 The 2-core runs were pinned with ``taskset -c 0,1`` while other work loaded
