@@ -597,9 +597,12 @@ module tb_slc_data;
   end
 
   // Done follows the injection by a cycle, which must have seen the data array armed
+  logic armed_now;
+  assign armed_now = cfg.inj_arm && (cfg.inj_array == INJ_DATA);
+
   always @(posedge clk) begin
     if (rst_n && da_cfg_inj_done && !data_armed_before) fail("injection made while unarmed");
-    data_armed_before <= cfg.inj_arm && (cfg.inj_array == INJ_DATA);
+    data_armed_before <= armed_now;
   end
 
   // DOUBLE of the last two cycles, kept at a done for the injection's cycle and the one before
@@ -630,17 +633,13 @@ module tb_slc_data;
   longint unsigned done_cycles    [$];
   longint unsigned arming_rose;
   longint unsigned monitor_cycle;
-  bit              armed_last;
 
   initial begin
     record_writes = 1'b0;
     monitor_cycle = 0;
-    armed_last    = 1'b0;
   end
 
-  logic                 armed_now;
   logic [NUM_BANKS-1:0] bank_pops;
-  assign armed_now = cfg.inj_arm && (cfg.inj_array == INJ_DATA);
   assign bank_pops = u_dut.write_pop;
 
   always @(posedge clk) begin
@@ -651,10 +650,9 @@ module tb_slc_data;
           bank_writes.push_back('{monitor_cycle, bank, armed_now, cfg.inj_double});
         end
       end
-      if (armed_now && !armed_last) arming_rose <= monitor_cycle;
+      if (armed_now && !data_armed_before) arming_rose <= monitor_cycle;
       if (da_cfg_inj_done) done_cycles.push_back(monitor_cycle);
     end
-    armed_last <= armed_now;
   end
 
   // Write sequencer state: the line being written and its next beat
@@ -1153,6 +1151,13 @@ module tb_slc_data;
     $display("tb_slc_data: reset with reads in flight, %0d lines read back", reads_issued - reads_before);
   endtask
 
+  // Data array arming with the given DOUBLE
+  task automatic arm_data(input bit double);
+    cfg.inj_arm    <= 1'b1;
+    cfg.inj_array  <= INJ_DATA;
+    cfg.inj_double <= double;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Cancelled injections
   // ---------------------------------------------------------------------------
@@ -1174,9 +1179,7 @@ module tb_slc_data;
       int line;
       line        = below(Lines);
       clean_write = 1'b1;
-      cfg.inj_arm    <= 1'b1;
-      cfg.inj_array  <= INJ_DATA;
-      cfg.inj_double <= 1'(round % 2);
+      arm_data(1'(round % 2));
       repeat (2 + below(4)) step(1'b0, 1'b0, -1);
       if (round >= 4) begin
         cfg.inj_array <= INJ_SF;
@@ -1209,9 +1212,7 @@ module tb_slc_data;
       line        = below(Lines);
       double      = chance(50);
       clean_write = 1'b1;
-      cfg.inj_arm    <= 1'b1;
-      cfg.inj_array  <= INJ_DATA;
-      cfg.inj_double <= double;
+      arm_data(double);
       step(1'b0, 1'b0, -1);
       step(1'b0, 1'b0, -1);
       write_mode = 0;
@@ -1289,9 +1290,7 @@ module tb_slc_data;
       write_double = !armed_double;
       what         = $sformatf("armed with DOUBLE %0d, written with %0d", armed_double, write_double);
       clean_write  = 1'b1;
-      cfg.inj_arm    <= 1'b1;
-      cfg.inj_array  <= INJ_DATA;
-      cfg.inj_double <= armed_double;
+      arm_data(armed_double);
       repeat (2 + below(4)) step(1'b0, 1'b0, -1);
       for (int change = 0; change < ((round < 4) ? 1 : 3); change++) begin
         cfg.inj_double <= (change % 2 == 0) ? write_double : armed_double;
@@ -1338,9 +1337,7 @@ module tb_slc_data;
       armed_double = chance(50);
       if (against_arming[0] != against_arming[1]) armed_double = !against_arming[0];
       clean_write  = 1'b1;
-      cfg.inj_arm    <= 1'b1;
-      cfg.inj_array  <= INJ_DATA;
-      cfg.inj_double <= armed_double;
+      arm_data(armed_double);
       step(1'b0, 1'b0, -1);
       step(1'b0, 1'b0, -1);
       if (chance(50)) begin
@@ -1639,9 +1636,7 @@ module tb_slc_data;
       clean_write = 1'b1;
       write_line_now(line, 0);
       drain();
-      cfg.inj_arm    <= 1'b1;
-      cfg.inj_array  <= INJ_DATA;
-      cfg.inj_double <= double;
+      arm_data(double);
       step(1'b0, 1'b0, -1);
       step(1'b0, 1'b0, -1);
       write_line_now(line, mode);
