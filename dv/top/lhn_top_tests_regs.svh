@@ -490,25 +490,18 @@
     endtask
 
     // Count and capture of one data class after the read of a line by port 1
-    task expect_data_capture(int cls, lhn_laddr_t line, bit [7:0] syndrome, string what, ref int flaws);
-      bit [31:0] regs[4];
-      bit [31:0] count;
-      bit [31:0] location;
-      bit [31:0] info;
+    task expect_data_capture(int cls, lhn_laddr_t line, bit [7:0] syndrome, string what);
+      lhn_capture_t exp;
+      bit [31:0]    regs[4];
+      bit [31:0]    count;
       settle();
-      read_reg(err_count(cls), count);
-      read_capture(cls, regs);
-      location = {7'h0, 5'd1, 2'b00, 2'(slice_of_l(line)), 4'h0, 1'b0, 11'(line[9:0])};
-      info     = {1'b1, 19'h0, 4'(OP_RD_SHARED), syndrome};
+      exp = ecc_capture_of(longint'(lhn_addr_of(line)), slice_of_l(line), int'(line[9:0]), -1, 1, int'(OP_RD_SHARED),
+                           ECC_DATA, cls == int'(ERR_DATA_UNCORR));
+      exp.syndrome = int'(syndrome);
+      expect_error(cls, exp, 1, '0, regs, count);
       $display("%0s: %0s: ERR_COUNT[%0d] %0d, capture ADDR %04h_%08h LOC %08h INFO %08h", name, what, cls, count,
                regs[1][15:0], regs[0], regs[2], regs[3]);
-      if (count != 1) flaws++;
-      if ({regs[1], regs[0]} != 64'(lhn_addr_of(line)) || (regs[2] & ~32'h0000_F000) != location ||
-          regs[3] != info) begin
-        $display("%0s: %0s: expected capture ADDR %012h LOC %08h (any way) INFO %08h", name, what, lhn_addr_of(line),
-                 location, info);
-        flaws++;
-      end
+      check(count == 1, $sformatf("%0s: ERR_COUNT[%0d] is %0d, expected 1", what, cls, count));
     endtask
 
     // An SLC data arming loaded again with the other DOUBLE while its
@@ -545,8 +538,7 @@
           expect_inj(inj_status(2, 1'(double_bit), mask, mask), $sformatf("%0s: second arming", what));
 
           write_read_injected(line, 1'(double_bit), what, case_flaws);
-          expect_data_capture(cls, line, (double_bit != 0) ? InjectDoubleSyndrome : InjectSingleSyndrome, what,
-                              case_flaws);
+          expect_data_capture(cls, line, (double_bit != 0) ? InjectDoubleSyndrome : InjectSingleSyndrome, what);
           expect_logged(32'(1) << cls, what, case_flaws);
           $display("%0s: %0s: %0s", name, what, (case_flaws == 0) ? "as specified" : "FLAWED");
           flaws += case_flaws;
