@@ -20,7 +20,10 @@ module lhn_cfg_ras_cover
     input logic           [   NUM_ERR_CLASSES:0]                    status_set,
     input logic           [   NUM_ERR_CLASSES:0]                    status_clear,
     input lhn_ras_event_t [    NUM_SLICES-1:0][SLICE_EVT_SOURCES-1:0] slc_cfg_event,
-    input lhn_ras_event_t [     NUM_PORTS-1:0]                      port_cfg_event
+    input lhn_ras_event_t [     NUM_PORTS-1:0]                      port_cfg_event,
+    input logic           [    NUM_SLICES-1:0]                      inj_pending_q,
+    input logic           [    NUM_SLICES-1:0]                      inj_done_q,
+    input logic                                                     inj_done_stale
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -168,6 +171,12 @@ module lhn_cfg_ras_cover
   c_capture_in_clearing_cycle: cover property (|(status_set[NUM_ERR_CLASSES-1:0]
                                                  & status_clear[NUM_ERR_CLASSES-1:0]));
 
+  // ---------------------------------------------------------------------------
+  // Injection
+  // ---------------------------------------------------------------------------
+
+  c_inj_done_after_arming: cover property (inj_done_stale && ((inj_done_q & inj_pending_q) != '0));
+
 endmodule
 
 bind lhn_cfg_ras lhn_cfg_ras_cover u_lhn_cfg_ras_cover (
@@ -183,5 +192,8 @@ bind lhn_cfg_ras lhn_cfg_ras_cover u_lhn_cfg_ras_cover (
     .status_set    (status_set),
     .status_clear  (status_clear),
     .slc_cfg_event (slc_cfg_event),
-    .port_cfg_event(port_cfg_event)
+    .port_cfg_event(port_cfg_event),
+    .inj_pending_q (inj_pending_q),
+    .inj_done_q    (inj_done_q),
+    .inj_done_stale(inj_done_stale)
 );

@@ -126,6 +126,9 @@ module lhn_cfg_ras
   logic           [                    NUM_SLICES-1:0]                     inj_mask_q;
   logic           [                    NUM_SLICES-1:0]                     inj_pending_q;
   logic           [                    NUM_SLICES-1:0]                     inj_done_q;
+  logic                                                                    inj_load_q;
+  logic                                                                    inj_load_late_q;
+  logic                                                                    inj_done_stale;
 
   // Maintenance
   logic           [                               1:0]                     maint_op_q;
@@ -403,19 +406,28 @@ module lhn_cfg_ras
   // Error injection
   // ---------------------------------------------------------------------------
 
+  // A done reaches this block two cycles after its injection, so one seen in
+  // the two cycles after an arming belongs to an injection of the arming before.
+  // It is dropped, and the slices start the new arming on inj_load.
+  assign inj_done_stale = inj_load_q || inj_load_late_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inj_array_q   <= '0;
-      inj_double_q  <= 1'b0;
-      inj_mask_q    <= '0;
-      inj_pending_q <= '0;
+      inj_array_q     <= '0;
+      inj_double_q    <= 1'b0;
+      inj_mask_q      <= '0;
+      inj_pending_q   <= '0;
+      inj_load_q      <= 1'b0;
+      inj_load_late_q <= 1'b0;
     end else begin
+      inj_load_q      <= write_inj_ctrl && apb_wdata[InjArmBit];
+      inj_load_late_q <= inj_load_q;
       if (write_inj_ctrl) begin
         inj_array_q   <= apb_wdata[InjArrayLsb+:2];
         inj_double_q  <= apb_wdata[InjDoubleBit];
         inj_mask_q    <= apb_wdata[InjMaskLsb+:NUM_SLICES];
         inj_pending_q <= apb_wdata[InjArmBit] ? apb_wdata[InjMaskLsb+:NUM_SLICES] : '0;
-      end else begin
+      end else if (!inj_done_stale) begin
         inj_pending_q <= inj_pending_q & ~inj_done_q;
       end
     end
@@ -498,6 +510,7 @@ module lhn_cfg_ras
       cfg_slc_cfg[slice].inj_arm     = inj_pending_q[slice];
       cfg_slc_cfg[slice].inj_array   = lhn_inj_array_e'(inj_array_q);
       cfg_slc_cfg[slice].inj_double  = inj_double_q;
+      cfg_slc_cfg[slice].inj_load    = inj_load_q;
       cfg_slc_cfg[slice].maint_start = maint_start_q;
       cfg_slc_cfg[slice].maint_op    = lhn_maint_op_e'(maint_op_q);
       cfg_slc_cfg[slice].maint_base  = {base_hi_q, base_lo_q};

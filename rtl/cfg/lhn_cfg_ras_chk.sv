@@ -28,6 +28,7 @@ module lhn_cfg_ras_chk
     input logic [     NUM_SLICES-1:0]                   slice_done_q,
     input logic [     NUM_SLICES-1:0]                   inj_pending_q,
     input logic [     NUM_SLICES-1:0]                   inj_mask_q,
+    input logic                                         inj_load_q,
     input logic                                         maint_start_q
 );
 
@@ -90,6 +91,15 @@ module lhn_cfg_ras_chk
   assert property ((inj_pending_q & ~inj_mask_q) == '0)
   else $error("injection pending on a slice outside the mask");
 
+  // A new arming reaches the slices with PENDING as written
+  a_load_pending :
+  assert property (inj_load_q |-> (inj_pending_q == inj_mask_q))
+  else $error("injection load sent without the written PENDING");
+
+  a_load_pulse :
+  assert property (inj_load_q |=> !inj_load_q)
+  else $error("injection load held for more than one cycle");
+
   a_start_pulse :
   assert property (maint_start_q |=> !maint_start_q)
   else $error("maintenance start held for more than one cycle");
@@ -116,5 +126,6 @@ bind lhn_cfg_ras lhn_cfg_ras_chk u_lhn_cfg_ras_chk (
     .slice_done_q     (slice_done_q),
     .inj_pending_q    (inj_pending_q),
     .inj_mask_q       (inj_mask_q),
+    .inj_load_q       (inj_load_q),
     .maint_start_q    (maint_start_q)
 );

@@ -674,6 +674,7 @@ package lhn_pkg;
     logic                       inj_arm;
     lhn_inj_array_e             inj_array;
     logic                       inj_double;
+    logic                       inj_load;
     logic                       maint_start;
     lhn_maint_op_e              maint_op;
     logic [LINE_ADDR_WIDTH-1:0] maint_base;
