@@ -160,6 +160,7 @@ module lhn_pipe
   logic                                                          lookup_state_write;
 
   // Error injection
+  logic                                                          inject_open;
   logic                                                          inject_used_q;
   logic                                                          inject_done_q;
   logic                                                          inject_sf;
@@ -555,10 +556,9 @@ module lhn_pipe
     if (valid_p4 && action_p4.tag_write) tag_write_plan[action_p4.tag_way] = 1'b1;
   end
 
-  assign inject_sf_ready  = cfg_pipe_cfg.inj_arm && !inject_used_q &&
-                            (cfg_pipe_cfg.inj_array == INJ_SF) && |sf_write_plan;
-  assign inject_tag_ready = cfg_pipe_cfg.inj_arm && !inject_used_q &&
-                            (cfg_pipe_cfg.inj_array == INJ_TAG) && |tag_write_plan;
+  assign inject_open      = cfg_pipe_cfg.inj_arm && (!inject_used_q || cfg_pipe_cfg.inj_load);
+  assign inject_sf_ready  = inject_open && (cfg_pipe_cfg.inj_array == INJ_SF) && |sf_write_plan;
+  assign inject_tag_ready = inject_open && (cfg_pipe_cfg.inj_array == INJ_TAG) && |tag_write_plan;
   assign sf_inject_way = first_way(sf_write_plan);
   assign tag_inject_way = first_way(tag_write_plan);
   assign inject_sf = inject_sf_ready && sf_write_p4[sf_inject_way];
@@ -594,13 +594,15 @@ module lhn_pipe
     end
   end
 
-  // One injection per arming, and ARM falls once the configuration block sees done
+  // One injection per arming, and ARM falls once the configuration block sees done.
+  // An arming loaded again while PENDING stays set opens a new injection.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inject_used_q <= 1'b0;
       inject_done_q <= 1'b0;
     end else begin
-      inject_used_q <= cfg_pipe_cfg.inj_arm && (inject_used_q || inject_sf || inject_tag);
+      inject_used_q <= cfg_pipe_cfg.inj_arm &&
+                       ((inject_used_q && !cfg_pipe_cfg.inj_load) || inject_sf || inject_tag);
       inject_done_q <= inject_sf || inject_tag;
     end
   end
