@@ -787,16 +787,16 @@ module lhn_slc_data
 
   // Ready whenever PENDING is set for this array, so the array and DOUBLE are those INJ_CTRL
   // holds in the cycle the code word is written. A made injection is not made again in the
-  // cycles before its done clears PENDING; a cancel, or an arming of another array or slice,
-  // drops PENDING and with it that hold.
-  assign inject_ready   = inject_request && !inject_used_q;
+  // cycles before its done clears PENDING. A new arming (inj_load) opens the next one even
+  // where PENDING stays set, and a cancel or an arming of another array or slice drops PENDING.
+  assign inject_ready   = inject_request && (!inject_used_q || cfg_da_cfg.inj_load);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inject_used_q <= 1'b0;
       inject_done_q <= 1'b0;
     end else begin
-      inject_used_q <= inject_request && (inject_used_q || inject_now);
+      inject_used_q <= inject_request && ((inject_used_q && !cfg_da_cfg.inj_load) || inject_now);
       inject_done_q <= inject_now;
     end
   end

@@ -44,6 +44,7 @@ module lhn_slc_data_chk
     input logic                            c_to_port,
     input logic                            out_full,
     input logic                            inject_request,
+    input logic          [  NUM_BANKS-1:0] inject_hit,
     input logic                            da_cfg_inj_done
 );
 
@@ -204,6 +205,10 @@ module lhn_slc_data_chk
   assert property (da_trk_wr_done_valid |-> write_done_due_q[da_trk_wr_done_entry])
   else $error("lhn_slc_data write done for entry %0d without its line", da_trk_wr_done_entry);
 
+  a_inject_one_word :
+  assert property ($onehot0(inject_hit))
+  else $error("lhn_slc_data injection made in more than one bank in a cycle");
+
   a_inject_while_pending :
   assert property (da_cfg_inj_done |-> $past(inject_request))
   else $error("lhn_slc_data injection made without its PENDING bit");
@@ -249,5 +254,6 @@ bind lhn_slc_data lhn_slc_data_chk u_lhn_slc_data_chk (
     .c_to_port           (c_to_port),
     .out_full            (out_full),
     .inject_request      (inject_request),
+    .inject_hit          (inject_hit),
     .da_cfg_inj_done     (da_cfg_inj_done)
 );
