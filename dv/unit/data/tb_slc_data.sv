@@ -565,6 +565,7 @@ module tb_slc_data;
   logic           [  BE_WIDTH-1:0] second_beat_cover;
   bit                              inject_seen;
   bit                              data_armed_before;
+  bit                              load_pulse_next;
   bit                              clean_write;
   bit                              write_steady;
   bit                              poison_word0;
@@ -579,6 +580,7 @@ module tb_slc_data;
   initial begin
     inject_seen       = 1'b0;
     data_armed_before = 1'b0;
+    load_pulse_next   = 1'b0;
     clean_write       = 1'b0;
     write_steady      = 1'b0;
     poison_word0      = 1'b0;
@@ -596,13 +598,36 @@ module tb_slc_data;
     if (da_cfg_inj_done) inject_seen <= 1'b1;
   end
 
-  // Done follows the injection by a cycle, which must have seen the data array armed
+  // Arming model, kept from the dones. An arming takes the first code word written under it
+  // and no other. A load pulse starts a new one although PENDING stays set, and an injection in
+  // the pulse cycle counts for the new arming.
   logic armed_now;
-  assign armed_now = cfg.inj_arm && (cfg.inj_array == INJ_DATA);
+  logic arming_used;
+  logic arming_open;
+  logic used_before;
+  logic load_before;
+  logic open_before;
+
+  assign armed_now   = cfg.inj_arm && (cfg.inj_array == INJ_DATA);
+  assign arming_used = data_armed_before && ((used_before && !load_before) || da_cfg_inj_done);
+  assign arming_open = armed_now && (!arming_used || cfg.inj_load);
+
+  initial begin
+    used_before = 1'b0;
+    load_before = 1'b0;
+    open_before = 1'b0;
+  end
 
   always @(posedge clk) begin
-    if (rst_n && da_cfg_inj_done && !data_armed_before) fail("injection made while unarmed");
+    if (rst_n && da_cfg_inj_done && !data_armed_before) begin
+      fail("injection made while unarmed");
+    end else if (rst_n && da_cfg_inj_done && !open_before) begin
+      fail("second injection under one arming, without a load pulse");
+    end
     data_armed_before <= armed_now;
+    used_before       <= arming_used;
+    load_before       <= cfg.inj_load;
+    open_before       <= arming_open;
   end
 
   // DOUBLE of the last two cycles, kept at a done for the injection's cycle and the one before
@@ -631,6 +656,7 @@ module tb_slc_data;
   bit              record_writes;
   bank_write_t     bank_writes    [$];
   longint unsigned done_cycles    [$];
+  longint unsigned load_cycles    [$];
   longint unsigned arming_rose;
   longint unsigned monitor_cycle;
 
@@ -652,6 +678,7 @@ module tb_slc_data;
       end
       if (armed_now && !data_armed_before) arming_rose <= monitor_cycle;
       if (da_cfg_inj_done) done_cycles.push_back(monitor_cycle);
+      if (cfg.inj_load) load_cycles.push_back(monitor_cycle);
     end
   end
 
@@ -821,6 +848,11 @@ module tb_slc_data;
   endtask
 
   task automatic step(input bit allow_reads, input bit allow_writes, input int force_mode);
+    // The load pulse is driven here alone, once a cycle, because one simulator dropped the
+    // second of two nonblocking writes to the field in one time step
+    cfg.inj_load <= load_pulse_next;
+    load_pulse_next = 1'b0;
+
     @(posedge clk);
     cycle++;
     check_outputs();
@@ -1151,8 +1183,9 @@ module tb_slc_data;
     $display("tb_slc_data: reset with reads in flight, %0d lines read back", reads_issued - reads_before);
   endtask
 
-  // Data array arming with the given DOUBLE
+  // Data array arming with the given DOUBLE, with the load pulse of its INJ_CTRL write
   task automatic arm_data(input bit double);
+    load_pulse_next = 1'b1;
     cfg.inj_arm    <= 1'b1;
     cfg.inj_array  <= INJ_DATA;
     cfg.inj_double <= double;
@@ -1182,7 +1215,8 @@ module tb_slc_data;
       arm_data(1'(round % 2));
       repeat (2 + below(4)) step(1'b0, 1'b0, -1);
       if (round >= 4) begin
-        cfg.inj_array <= INJ_SF;
+        load_pulse_next = 1'b1;
+        cfg.inj_array  <= INJ_SF;
         repeat (1 + below(4)) step(1'b0, 1'b0, -1);
       end
       cfg.inj_arm <= 1'b0;
@@ -1250,10 +1284,9 @@ module tb_slc_data;
   endfunction
 
   // A line written whole against the reference code, with data bit 0 of word 0
-  // of the given beat inverted, and bit 1 as well for a double error. Beat -1
-  // leaves the line clean.
-  task automatic check_injected_line(input int line, input int injected_beat, input bit double,
-                                     input string what);
+  // of each injected beat inverted, and bit 1 as well for a double error
+  task automatic check_line_injections(input int line, input inject_e injected[BEATS_PER_LINE],
+                                       input string what);
     for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
       int                         row;
       logic [BEAT_CODE_WIDTH-1:0] stored;
@@ -1261,22 +1294,33 @@ module tb_slc_data;
       stored = stored_beat(line, 1'(beat));
       for (int word = 0; word < WORDS_PER_BEAT; word++) begin
         logic [LaneBits-1:0] expected;
+        bit                  hit;
+        hit      = (word == 0) && (injected[beat] != INJ_NONE);
         expected = code_lane(model_data[row][word*WORD_WIDTH+:WORD_WIDTH], model_poison[row][word]);
-        if ((beat == injected_beat) && (word == 0)) begin
-          expected ^= double ? LaneBits'(3) : LaneBits'(1);
-        end
+        if (hit) expected ^= (injected[beat] == INJ_DOUBLE) ? LaneBits'(3) : LaneBits'(1);
         if (stored[word*WORD_CODE_WIDTH+:LaneBits] !== expected) begin
           fail($sformatf("%s: beat %0d word %0d stored %h, expected %h (%0s)", what, beat, word,
                          stored[word*WORD_CODE_WIDTH+:LaneBits], expected,
-                         (beat != injected_beat) ? "clean" :
-                         (double ? "double injection" : "single injection")));
+                         !hit ? "clean" :
+                         ((injected[beat] == INJ_DOUBLE) ? "double injection" : "single injection")));
         end
       end
     end
   endtask
 
-  // DOUBLE is changed once or three times while the arming stays up, so the
-  // request does not rise again, and the line is then written whole. The word
+  // The same with at most one injected beat, where beat -1 leaves the line clean
+  task automatic check_injected_line(input int line, input int injected_beat, input bit double,
+                                     input string what);
+    inject_e injected[BEATS_PER_LINE];
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      injected[beat] = (beat != injected_beat) ? INJ_NONE : (double ? INJ_DOUBLE : INJ_SINGLE);
+    end
+    check_line_injections(line, injected, what);
+  endtask
+
+  // DOUBLE is changed once or three times while the arming stays up, without a
+  // load pulse, so the request does not rise again, and the line is then written
+  // whole. The word
   // takes the injection of the DOUBLE held when it is written, in both orders.
   task automatic double_changed_while_armed();
     for (int round = 0; round < 8; round++) begin
@@ -1429,7 +1473,10 @@ module tb_slc_data;
       cfg.inj_double <= double;
       for (int tick = 0; (tick <= rise) || (tick <= start_at) || (write_id >= 0) || trk_da_wr_valid;
            tick++) begin
-        if (tick == rise) cfg.inj_arm <= 1'b1;
+        if (tick == rise) begin
+          load_pulse_next = 1'b1;
+          cfg.inj_arm    <= 1'b1;
+        end
         if (tick == start_at) begin
           write_mode = 0;
           start_write(lines[0], free_id(), 0);
@@ -1509,6 +1556,183 @@ module tb_slc_data;
       end
       if (!placed_ahead[double]) begin
         fail($sformatf("the arming never rose a cycle ahead of a beat write with DOUBLE %0d", double));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // New arming around an injection
+  // ---------------------------------------------------------------------------
+
+  task automatic model_line_injections(input int line, input inject_e injected[BEATS_PER_LINE]);
+    for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+      if (injected[beat] != INJ_NONE) begin
+        model_inject[row_of(line_set[line], line_way[line], 1'(beat))][0] = injected[beat];
+      end
+    end
+  endtask
+
+  // The arming stays up through three line writes, the first of which starts at
+  // cycle 4 of the round with its beats held valid. A load pulse is raised 0 to
+  // 15 cycles into the round, so from several cycles ahead of the first
+  // injection to several after it, with DOUBLE kept or changed in the pulse
+  // cycle. The first code word written takes the first arming's injection
+  // unless the pulse came at or before it, and the first one written at or
+  // after the pulse takes the new arming's. Every other word stays clean, and
+  // each injection's done follows it by a cycle. Two rounds have no pulse, one
+  // of them with DOUBLE changed after the injection.
+  task automatic rearmed_around_injection();
+    int pulses;
+    int start_at;
+    int count;
+    int early;
+    int on_time;
+    int late;
+    bit placed[2][7];
+    pulses   = 16;
+    start_at = 4;
+    count    = 3;
+    early    = 0;
+    on_time  = 0;
+    late     = 0;
+    placed   = '{default: 1'b0};
+    for (int round = 0; round < 2 * (pulses + 1); round++) begin
+      int      lines    [$];
+      int      made     [$];
+      int      pulse;
+      int      second;
+      bit      changed;
+      bit      double;
+      longint  gap;
+      inject_e injected [BEATS_PER_LINE];
+      string   what;
+      lines.delete();
+      made.delete();
+      pulse   = round / 2 - 1;
+      changed = 1'(round % 2);
+      double  = chance(50);
+
+      // Three different lines
+      while (lines.size() < count) begin
+        int line;
+        bit taken;
+        line  = below(Lines);
+        taken = 1'b0;
+        foreach (lines[index]) if (lines[index] == line) taken = 1'b1;
+        if (!taken) lines.push_back(line);
+      end
+
+      // Armed two cycles ahead, then the round with its pulse
+      clean_write = 1'b1;
+      arm_data(double);
+      repeat (2) step(1'b0, 1'b0, -1);
+      bank_writes.delete();
+      done_cycles.delete();
+      load_cycles.delete();
+      write_steady  = 1'b1;
+      record_writes = 1'b1;
+      for (int tick = 0; (tick <= pulse) || (tick <= start_at + 8) || (write_id >= 0) || trk_da_wr_valid;
+           tick++) begin
+        if (tick == pulse) begin
+          load_pulse_next = 1'b1;
+          if (changed) cfg.inj_double <= !double;
+        end
+        if ((pulse < 0) && changed && (tick == start_at + 8)) cfg.inj_double <= !double;
+        if (tick == start_at) begin
+          write_mode = 0;
+          start_write(lines[0], free_id(), 0);
+        end
+        step(1'b0, 1'b0, -1);
+      end
+      drain();
+      for (int index = 1; index < count; index++) begin
+        write_line_now(lines[index], 0);
+        drain();
+      end
+      cfg.inj_arm <= 1'b0;
+      repeat (2) step(1'b0, 1'b0, -1);
+      record_writes = 1'b0;
+      write_steady  = 1'b0;
+      clean_write   = 1'b0;
+      inject_seen   = 1'b0;
+
+      // Beat writes in issue order, two per line, all while armed
+      if (bank_writes.size() != 2 * count) begin
+        fail($sformatf("load pulse at cycle %0d: %0d beat writes for %0d lines", pulse,
+                       bank_writes.size(), count));
+        continue;
+      end
+      if (!bank_writes[0].armed) begin
+        fail($sformatf("load pulse at cycle %0d: first beat written unarmed", pulse));
+        continue;
+      end
+      if (load_cycles.size() != ((pulse < 0) ? 0 : 1)) begin
+        fail($sformatf("load pulse at cycle %0d: %0d pulses seen", pulse, load_cycles.size()));
+        continue;
+      end
+
+      // The first arming's word, and the new arming's at or after the pulse
+      made.push_back(0);
+      if (pulse < 0) begin
+        what = $sformatf("no load pulse, DOUBLE %0s", changed ? "changed after the injection" : "kept");
+      end else begin
+        second = -1;
+        foreach (bank_writes[index]) begin
+          if ((second < 0) && (bank_writes[index].when >= load_cycles[0])) second = index;
+        end
+        if (second < 0) begin
+          fail($sformatf("load pulse at cycle %0d: no beat written at or after it", pulse));
+          continue;
+        end
+        if (second != 0) made.push_back(second);
+        gap  = longint'(load_cycles[0]) - longint'(bank_writes[0].when);
+        what = $sformatf("load pulse %0s the first injection, DOUBLE %0s",
+                         (gap == 0) ? "in the cycle of" :
+                         $sformatf("%0d cycle%0s %0s", (gap < 0) ? -gap : gap,
+                                   ((gap == 1) || (gap == -1)) ? "" : "s",
+                                   (gap < 0) ? "before" : "after"),
+                         changed ? "changed" : "kept");
+        if (gap < 0) early++;
+        else if (gap == 0) on_time++;
+        else late++;
+        if ((gap >= -3) && (gap <= 3)) placed[changed][int'(gap)+3] = 1'b1;
+      end
+
+      // Exactly one done a cycle after each injection
+      if (done_cycles.size() != made.size()) begin
+        fail($sformatf("%s: %0d dones, expected %0d", what, done_cycles.size(), made.size()));
+      end else begin
+        foreach (made[index]) begin
+          if (done_cycles[index] != bank_writes[made[index]].when + 1) begin
+            fail($sformatf("%s: done %0d of %0d came %0d cycles after its write, expected 1", what,
+                           index + 1, made.size(),
+                           longint'(done_cycles[index]) - longint'(bank_writes[made[index]].when)));
+          end
+        end
+      end
+
+      for (int index = 0; index < count; index++) begin
+        for (int beat = 0; beat < BEATS_PER_LINE; beat++) begin
+          injected[beat] = INJ_NONE;
+          foreach (made[hit]) begin
+            if (made[hit] == 2 * index + beat) begin
+              injected[beat] = bank_writes[made[hit]].double ? INJ_DOUBLE : INJ_SINGLE;
+            end
+          end
+        end
+        check_line_injections(lines[index], injected, $sformatf("%s, line %0d", what, index + 1));
+        model_line_injections(lines[index], injected);
+      end
+      foreach (lines[index]) read_back(lines[index]);
+    end
+    $display("tb_slc_data: load pulse 0 to %0d cycles into %0d rounds, %0d before the first injection, %0d in its cycle, %0d after, 2 rounds without",
+             pulses - 1, 2 * pulses, early, on_time, late);
+    for (int changed = 0; changed < 2; changed++) begin
+      for (int gap = -3; gap <= 3; gap++) begin
+        if (!placed[changed][gap+3]) begin
+          fail($sformatf("the load pulse never came %0d cycles from the first injection with DOUBLE %0s",
+                         gap, (changed != 0) ? "changed" : "kept"));
+        end
       end
     end
   endtask
@@ -1697,6 +1921,7 @@ module tb_slc_data;
     double_changed_while_armed();
     double_changed_at_write();
     arming_against_write();
+    rearmed_around_injection();
     if (event_expect.size() != 0)
       fail($sformatf("%0d expected events never seen", event_expect.size()));
 
