@@ -175,7 +175,13 @@ have testbenches in ``dv/unit/common``.
    * - Slice pipeline
      - Every cell of the decision and completion tables against the table of
        the message-level model, set hazards, bank write slots, victim
-       choice, replay wake events
+       choice, replay wake events. Injected SF and tag errors are read back.
+       With ARM held set, a second load pulse is placed in each cycle from
+       three before to seven after an injection (inj_rearm). The first code
+       word of the array written in or after the pulse cycle must take the
+       injection of the new arming, with its done one cycle later, and no
+       later write may take one. Without the pulse no second injection is
+       made.
      - passes
    * - Requester port
      - Credits, every protocol check, stamps, egress buffers

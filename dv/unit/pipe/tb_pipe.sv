@@ -1842,9 +1842,7 @@ module tb_pipe;
     if (events != 0) fail("invalidated tag way still in error");
 
     // Injection waits for ARM to fall before it can be armed again
-    cfg_pipe_cfg.inj_arm = 1'b1;
-    cfg_pipe_cfg.inj_array = INJ_SF;
-    cfg_pipe_cfg.inj_double = 1'b0;
+    load_arming(INJ_SF, 1'b0);
     pipe_cfg_inj_done_seen = 0;
     run_one(2, OP_RD_SHARED, 6);
     run_one(2, OP_EVICT, 6);
@@ -1856,13 +1854,206 @@ module tb_pipe;
       fail($sformatf("%0d injections made, expected 5", pipe_cfg_inj_done_count));
 
     // The SLC data array's injection is not the pipeline's
-    cfg_pipe_cfg.inj_arm   = 1'b1;
-    cfg_pipe_cfg.inj_array = INJ_DATA;
+    load_arming(INJ_DATA, 1'b0);
     run_one(0, OP_WR_UNIQUE_FULL, IO_PORT_ID);
     cfg_pipe_cfg.inj_arm = 1'b0;
     if (pipe_cfg_inj_done_count != 5) fail("pipeline injected for the data array");
     expect_no_ecc = 1;
     run_one(0, OP_READ_ONCE, IO_PORT_ID);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Injection armed again while ARM stays set
+  // ---------------------------------------------------------------------------
+
+  // Slots of the pass sequence, one issue cycle each from RearmFirstIssue cycles
+  // after the arming. A write slot writes the chosen array of its own empty set
+  // in way 0, a read slot is an SLC hit that writes neither array.
+  typedef enum int {
+    SLOT_WRITE,
+    SLOT_READ,
+    SLOT_IDLE
+  } slot_e;
+
+  localparam int RearmSlots = 8;
+  localparam int RearmFirstIssue = 2;
+  localparam int RearmSetBase = 600;
+  localparam int RearmBefore = 3;
+  localparam int RearmAfter = 7;
+  localparam int NoPulse = -1000;
+
+  int rearm_write  [RearmSlots];
+  int rearm_hits   [RearmSlots];
+  int rearm_done   [$];
+  int inj_done_at  [$];
+
+  function automatic slot_e rearm_slot(int slot);
+    case (slot)
+      0, 2, 3, 6, 7: return SLOT_WRITE;
+      1, 4: return SLOT_READ;
+      default: return SLOT_IDLE;
+    endcase
+  endfunction
+
+  // One run of the sequence from reset, with ARM held set from the arming and a
+  // second load pulse the given number of cycles after it. Gives the write cycle
+  // of each write slot, the done cycles and the errors read back from each slot.
+  task automatic rearm_run(lhn_inj_array_e array, int pulse);
+    int armed_at;
+    int entry_of[RearmSlots];
+    bit pulsed;
+
+    reset_block();
+    wait_init();
+    num_lines = 0;
+    plru_ref.delete();
+    expect_no_ecc = 1;
+    for (int slot = 0; slot < RearmSlots; slot++) add_line(RearmSetBase + slot, slot + 1);
+
+    // SF writes are allocations by SLC hits, tag writes are fills
+    for (int slot = 0; slot < RearmSlots; slot++) begin
+      if ((rearm_slot(slot) == SLOT_READ) ||
+          ((rearm_slot(slot) == SLOT_WRITE) && (array == INJ_SF))) begin
+        run_one(slot, OP_WR_UNIQUE_FULL, IO_PORT_ID);
+      end
+    end
+
+    // Arming, the sequence and the second pulse
+    inj_done_at.delete();
+    armed_at = cycle;
+    load_arming(array, 1'b0);
+    for (int slot = 0; slot < RearmSlots; slot++) begin
+      entry_of[slot] = -1;
+      if (rearm_slot(slot) != SLOT_IDLE) begin
+        lhn_opcode_e opcode;
+        int          port;
+        opcode = OP_READ_ONCE;
+        port   = IO_PORT_ID;
+        if (rearm_slot(slot) == SLOT_WRITE) begin
+          opcode = (array == INJ_SF) ? OP_RD_SHARED : OP_WR_UNIQUE_FULL;
+          port   = (array == INJ_SF) ? 1 : IO_PORT_ID;
+        end
+        entry_of[slot] = free_entry(0, FirstBinvEntry - 1);
+        start_txn(entry_of[slot], slot, opcode, port, RearmFirstIssue + slot);
+      end
+    end
+    pulsed = (pulse == NoPulse);
+    fork
+      begin
+        if (!pulsed) begin
+          while (cycle < armed_at + pulse) sync();
+          cfg_pipe_cfg.inj_load = 1'b1;
+          sync();
+          cfg_pipe_cfg.inj_load = 1'b0;
+          pulsed = 1;
+        end
+      end
+      begin
+        drain();
+      end
+    join
+    cfg_pipe_cfg.inj_arm = 1'b0;
+    if (!pulsed) fail("load pulse not given");
+
+    // The same sequence on every run
+    for (int slot = 0; slot < RearmSlots; slot++) begin
+      rearm_write[slot] = -1;
+      if (entry_of[slot] >= 0) begin
+        if (issue_cycle[entry_of[slot]] != armed_at + RearmFirstIssue + slot)
+          fail($sformatf("slot %0d issued %0d cycles after the arming", slot,
+                         issue_cycle[entry_of[slot]] - armed_at));
+        if (rearm_slot(slot) == SLOT_WRITE)
+          rearm_write[slot] = result_cycle[entry_of[slot]] - armed_at;
+      end
+    end
+    rearm_done.delete();
+    foreach (inj_done_at[index]) rearm_done.push_back(inj_done_at[index] - armed_at);
+
+    // One bit inverted in way 0 of each slot that took an injection
+    expect_no_ecc = 0;
+    for (int slot = 0; slot < RearmSlots; slot++) begin
+      rearm_hits[slot] = 0;
+      if (rearm_slot(slot) != SLOT_WRITE) continue;
+      if (array == INJ_SF) begin
+        expect_event(rearm_hits[slot], slot, OP_EVICT, 9, ERR_SF_CORR, sf_way_of[slot],
+                     code_column(0), 1'b1);
+      end else begin
+        expect_event(rearm_hits[slot], slot, OP_READ_ONCE, IO_PORT_ID, ERR_TAG_CORR,
+                     slc_way_of[slot], code_column(0), 1'b0);
+      end
+    end
+    expect_no_ecc = 1;
+  endtask
+
+  // Expected injections of one run. The arming comes before every write, and the
+  // pulse starts a new arming that the next write in or after its cycle takes.
+  function automatic void rearm_check(lhn_inj_array_e array, int pulse, string label);
+    bit used;
+    bit pending_pulse;
+    int expected_done[$];
+    string made;
+    string seen;
+    string wanted;
+    used = 0;
+    pending_pulse = (pulse != NoPulse);
+    made = "";
+    for (int slot = 0; slot < RearmSlots; slot++) begin
+      bit inject;
+      if (rearm_slot(slot) != SLOT_WRITE) continue;
+      if (pending_pulse && (pulse <= rearm_write[slot])) begin
+        used = 0;
+        pending_pulse = 0;
+      end
+      inject = !used;
+      used = 1;
+      if (inject) expected_done.push_back(rearm_write[slot] + 1);
+      if (rearm_hits[slot] != int'(inject)) begin
+        fail($sformatf("%s %s: slot %0d, written %0d cycles after the arming, read back %0d errors, expected %0d",
+                       array.name(), label, slot, rearm_write[slot], rearm_hits[slot],
+                       int'(inject)));
+      end
+      if (rearm_hits[slot] != 0) made = {made, $sformatf(" %0d", rearm_write[slot])};
+    end
+    seen   = "";
+    wanted = "";
+    foreach (rearm_done[index]) seen = {seen, $sformatf(" %0d", rearm_done[index])};
+    foreach (expected_done[index]) wanted = {wanted, $sformatf(" %0d", expected_done[index])};
+    if (seen != wanted) begin
+      fail($sformatf("%s %s: done at cycles%s after the arming, expected%s", array.name(), label,
+                     seen, wanted));
+    end
+    $display("%s %s: injections written at cycles%s after the arming", array.name(), label, made);
+  endfunction
+
+  task automatic test_inj_rearm();
+    lhn_inj_array_e arrays[2];
+    arrays[0] = INJ_SF;
+    arrays[1] = INJ_TAG;
+    create_enable = 0;
+    set_knobs(100, 100, 100);
+    mem_err_percent = 0;
+    no_data_percent = 0;
+    foreach (arrays[index]) begin
+      int first;
+
+      // Without a second pulse the first write takes the only injection
+      rearm_run(arrays[index], NoPulse);
+      rearm_check(arrays[index], NoPulse, "no pulse");
+      if (rearm_done.size() == 0) begin
+        fail($sformatf("%s: no injection made, so the pulse runs cannot be placed",
+                       arrays[index].name()));
+        continue;
+      end
+      first = rearm_done[0] - 1;
+
+      // The pulse from a few cycles before that injection to a few after it
+      for (int offset = -RearmBefore; offset <= RearmAfter; offset++) begin
+        rearm_run(arrays[index], first + offset);
+        rearm_check(arrays[index], first + offset,
+                    $sformatf("pulse at injection %s%0d", (offset < 0) ? "-" : "+",
+                              (offset < 0) ? -offset : offset));
+      end
+    end
   endtask
 
   // SF way lost between the lookup and the completion pass. Rows W2, W3 and A2
@@ -1972,6 +2163,7 @@ module tb_pipe;
       if (pipe_cfg_inj_done) begin
         pipe_cfg_inj_done_seen  <= 1'b1;
         pipe_cfg_inj_done_count <= pipe_cfg_inj_done_count + 1;
+        inj_done_at.push_back(cycle);
       end
       if (pipe_cfg_sf_uncorr_event.valid) sf_events.push_back(pipe_cfg_sf_uncorr_event);
       if (pipe_cfg_sf_corr_event.valid) sf_events.push_back(pipe_cfg_sf_corr_event);
@@ -1980,10 +2172,22 @@ module tb_pipe;
     end
   end
 
-  task automatic arm(lhn_inj_array_e array, bit double_bit);
-    cfg_pipe_cfg.inj_arm = 1'b1;
-    cfg_pipe_cfg.inj_array = array;
+  // A write of INJ_CTRL with ARM = 1, with the load pulse in the first cycle of the arming
+  task automatic load_arming(lhn_inj_array_e array, bit double_bit);
+    cfg_pipe_cfg.inj_arm    = 1'b1;
+    cfg_pipe_cfg.inj_array  = array;
     cfg_pipe_cfg.inj_double = double_bit;
+    cfg_pipe_cfg.inj_load   = 1'b1;
+    fork
+      begin
+        @(negedge clk);
+        cfg_pipe_cfg.inj_load = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic arm(lhn_inj_array_e array, bit double_bit);
+    load_arming(array, double_bit);
     pipe_cfg_inj_done_seen = 0;
     fork
       begin
@@ -2167,6 +2371,7 @@ module tb_pipe;
         "sf_victim": test_sf_victim();
         "ecc": test_ecc();
         "sf_lost": test_sf_lost();
+        "inj_rearm": test_inj_rearm();
         "latency": test_latency();
         default: fail({"unknown test ", test});
       endcase
