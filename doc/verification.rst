@@ -184,6 +184,15 @@ have testbenches in ``dv/unit/common``.
      - Burst splitting of every type, size and length, against an
        independent byte-level model
      - passes
+   * - Configuration block, INJ_CTRL writes around a done
+       (cfg_ras_inj_window)
+     - A write of INJ_CTRL at each cycle from five before to five after a
+       slice's injection done: armings with the mask already armed, with
+       another mask with and without the slice, two armings back to back,
+       writes with ARM = 0 and refused armings. PENDING is checked as read
+       and as driven to the slices, and inj_load in every cycle, against a
+       cycle model of the testbench.
+     - passes
 
 ==============
 Directed tests

@@ -11,6 +11,9 @@ module tb_cfg_ras;
 
   localparam int WatchdogCycles = 200000;
 
+  // Arming age that opens no done window
+  localparam int InjNoWindow = 3;
+
   // Register offsets and reset values, as the register map gives them
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrBuild = 12'h004;
@@ -84,6 +87,7 @@ module tb_cfg_ras;
   // ---------------------------------------------------------------------------
 
   int                    seed;
+  string                 test_name;
   int                    errors;
   int                    accesses;
   int                    wait_states;
@@ -98,6 +102,8 @@ module tb_cfg_ras;
   logic                  model_inj_double;
   logic           [ 3:0] model_inj_mask;
   logic           [ 3:0] model_inj_pending;
+  logic           [ 3:0] model_inj_done_seen;
+  int                    model_inj_arm_age;
   logic           [ 1:0] model_maint_op;
   logic           [ 3:0] model_slice_busy;
   logic                  model_refused;
@@ -119,22 +125,24 @@ module tb_cfg_ras;
   endtask
 
   task automatic model_reset();
-    model_irq_en      = 1'b1;
-    model_status      = '0;
-    model_irq_enable  = 11'h00A;
-    model_inj_array   = '0;
-    model_inj_double  = 1'b0;
-    model_inj_mask    = '0;
-    model_inj_pending = '0;
-    model_maint_op    = '0;
-    model_slice_busy  = '0;
-    model_refused     = 1'b0;
-    model_progress    = '0;
-    model_slice_done  = '0;
-    model_base_lo     = '0;
-    model_base_hi     = '0;
-    model_lim_lo      = '0;
-    model_lim_hi      = '0;
+    model_irq_en        = 1'b1;
+    model_status        = '0;
+    model_irq_enable    = 11'h00A;
+    model_inj_array     = '0;
+    model_inj_double    = 1'b0;
+    model_inj_mask      = '0;
+    model_inj_pending   = '0;
+    model_inj_done_seen = '0;
+    model_inj_arm_age   = InjNoWindow;
+    model_maint_op      = '0;
+    model_slice_busy    = '0;
+    model_refused       = 1'b0;
+    model_progress      = '0;
+    model_slice_done    = '0;
+    model_base_lo       = '0;
+    model_base_hi       = '0;
+    model_lim_lo        = '0;
+    model_lim_hi        = '0;
     for (int index = 0; index < NUM_ERR_CLASSES; index++) begin
       model_err_count[index] = '0;
       model_capture[index].delete();
@@ -294,6 +302,11 @@ module tb_cfg_ras;
     accesses++;
   endtask
 
+  // An arming of the array that does not exist is refused
+  function automatic logic inj_ctrl_refused(input logic [31:0] data);
+    return data[0] && (data[2:1] == 2'd3);
+  endfunction
+
   // Applies a write to the model the way the register map defines it
   function automatic logic model_write(input logic [11:0] addr, input logic [31:0] data);
     logic busy;
@@ -312,15 +325,8 @@ module tb_cfg_ras;
         end
       end
       AddrIrqEnable: model_irq_enable = data[10:0];
-      AddrInjCtrl: begin
-        if (data[0] && (data[2:1] == 2'd3)) begin
-          return 1'b1;
-        end
-        model_inj_array   = data[2:1];
-        model_inj_double  = data[3];
-        model_inj_mask    = data[7:4];
-        model_inj_pending = data[0] ? data[7:4] : 4'b0;
-      end
+      // The injection model takes the write at its access edge
+      AddrInjCtrl: return inj_ctrl_refused(data);
       AddrMaintCtrl: begin
         if (busy && data[4]) begin
           model_refused = 1'b1;
@@ -444,8 +450,13 @@ module tb_cfg_ras;
   logic [3:0] slice_running;
 
   logic       inj_respond;
+  int         cycle;
+  int         inj_done_at      [NUM_SLICES];
+  int         inj_done_cycle   [NUM_SLICES];
+  int         inj_write_cycle;
 
-  // Slices answer maintenance and injection requests after random delays
+  // Slices answer maintenance and injection requests after random delays, and
+  // give an injection done in the cycle that inj_done_at names
   initial
     forever begin
       @(negedge clk);
@@ -455,6 +466,9 @@ module tb_cfg_ras;
         slice_status[slice].init_done <= slice_init[slice];
         slice_status[slice].inj_done  <= 1'b0;
         if (inj_respond && slice_cfg[slice].inj_arm && (urand(20) == 0)) begin
+          slice_status[slice].inj_done <= 1'b1;
+        end
+        if (cycle == inj_done_at[slice]) begin
           slice_status[slice].inj_done <= 1'b1;
         end
         if (slice_cfg[slice].maint_start) begin
@@ -476,6 +490,94 @@ module tb_cfg_ras;
         slice_status[slice].maint_done <= maint_level_mode ? !slice_running[slice] : finished;
       end
     end
+
+  // ---------------------------------------------------------------------------
+  // Injection arming, cycle by cycle
+  // ---------------------------------------------------------------------------
+
+  // A slice's done clears its PENDING bit one cycle after the block registers
+  // it, except in the first two cycles after an accepted write with ARM = 1,
+  // where the done is dropped because it belongs to the earlier arming. A write
+  // of INJ_CTRL wins over a done in its own access cycle.
+  task automatic model_inj_cycle();
+    logic        write;
+    logic        accepted;
+    logic [31:0] data;
+    logic [ 3:0] done_now;
+
+    // Reset
+    if (!rst_n) begin
+      model_inj_array     = '0;
+      model_inj_double    = 1'b0;
+      model_inj_mask      = '0;
+      model_inj_pending   = '0;
+      model_inj_done_seen = '0;
+      model_inj_arm_age   = InjNoWindow;
+    end
+
+    // Outputs of the cycle that ends
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      if ((slice_cfg[slice].inj_arm !== model_inj_pending[slice])
+          || (slice_cfg[slice].inj_load !== (model_inj_arm_age == 1))
+          || (slice_cfg[slice].inj_array !== lhn_inj_array_e'(model_inj_array))
+          || (slice_cfg[slice].inj_double !== model_inj_double)) begin
+        fail($sformatf(
+             "cycle %0d slice %0d: arm %0b load %0b array %0d double %0b, expected %0b %0b %0d %0b",
+             cycle, slice, slice_cfg[slice].inj_arm, slice_cfg[slice].inj_load,
+             slice_cfg[slice].inj_array, slice_cfg[slice].inj_double, model_inj_pending[slice],
+             model_inj_arm_age == 1, model_inj_array, model_inj_double));
+      end
+    end
+    if (!rst_n) begin
+      return;
+    end
+
+    // Inputs of the cycle that ends
+    write    = psel && penable && pready && pwrite && (paddr == AddrInjCtrl);
+    data     = pwdata;
+    accepted = write && !inj_ctrl_refused(data);
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      done_now[slice] = slice_status[slice].inj_done;
+      if (done_now[slice]) begin
+        inj_done_cycle[slice] = cycle;
+      end
+    end
+    if (write) begin
+      inj_write_cycle = cycle;
+    end
+
+    // Next state
+    if (accepted) begin
+      model_inj_array   = data[2:1];
+      model_inj_double  = data[3];
+      model_inj_mask    = data[7:4];
+      model_inj_pending = data[0] ? data[7:4] : 4'b0;
+    end else if (!(model_inj_arm_age inside {1, 2})) begin
+      model_inj_pending = model_inj_pending & ~model_inj_done_seen;
+    end
+    model_inj_done_seen = done_now;
+    if (accepted && data[0]) begin
+      model_inj_arm_age = 1;
+    end else if (model_inj_arm_age < InjNoWindow) begin
+      model_inj_arm_age++;
+    end
+  endtask
+
+  // Checking starts at the first falling edge, once the reset has reached the block
+  initial begin
+    cycle           = 0;
+    inj_write_cycle = -1;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      inj_done_at[slice]    = -1;
+      inj_done_cycle[slice] = -1;
+    end
+    @(negedge clk);
+    forever begin
+      @(posedge clk);
+      model_inj_cycle();
+      cycle++;
+    end
+  end
 
   task automatic clear_events();
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
@@ -796,13 +898,21 @@ module tb_cfg_ras;
     end
   endtask
 
+  // Accepted INJ_CTRL value with random fields
+  function automatic logic [31:0] random_inj_ctrl();
+    logic [31:0] data;
+    data = {$urandom()} & 32'hFF;
+    if (data[2:1] == 2'd3) begin
+      data[2:1] = 2'd2;
+    end
+    return data;
+  endfunction
+
   task automatic run_injection();
     for (int round = 0; round < 40; round++) begin
       logic [31:0] data;
-      data = {$urandom()} & 32'hFF;
-      if (data[2:1] == 2'd3) begin
-        data[2:1] = 2'd2;
-      end
+      int          rewrites;
+      data = random_inj_ctrl();
       check_write(AddrInjCtrl, data);
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         if ((slice_cfg[slice].inj_arm != (data[0] && data[4+slice]))
@@ -812,17 +922,145 @@ module tb_cfg_ras;
         end
       end
       check_read(AddrInjCtrl);
-      // Each selected slice makes its injection, then ARM reads 0 by itself
+
+      // Each selected slice makes its injection, then ARM reads 0 by itself.
+      // Further writes, most of them arming and some refused, land among the dones.
       inj_respond = 1'b1;
+      rewrites    = urand(4);
       while (slice_status[0].inj_done || slice_status[1].inj_done || slice_status[2].inj_done
              || slice_status[3].inj_done || slice_cfg[0].inj_arm || slice_cfg[1].inj_arm
-             || slice_cfg[2].inj_arm || slice_cfg[3].inj_arm) begin
-        @(posedge clk);
+             || slice_cfg[2].inj_arm || slice_cfg[3].inj_arm || (rewrites > 0)) begin
+        if ((rewrites > 0) && (urand(6) == 0)) begin
+          data = random_inj_ctrl();
+          data[0] = urand(4) != 0;
+          if (urand(6) == 0) begin
+            data[2:0] = 3'b111;
+          end
+          check_write(AddrInjCtrl, data);
+          rewrites--;
+        end else begin
+          @(posedge clk);
+        end
       end
-      inj_respond       = 1'b0;
-      model_inj_pending = '0;
+      inj_respond = 1'b0;
       @(negedge clk);
       check_read(AddrInjCtrl);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // INJ_CTRL writes around a slice's done
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    InjSameMask,
+    InjOtherMask,
+    InjMaskWithout,
+    InjDisarm,
+    InjRefused,
+    InjPair
+  } inj_write_kind_e;
+
+  localparam int InjWriteKinds = 6;
+
+  // Offset is the access cycle of the write minus the cycle of the slice's
+  // done. Kinds: an arming with the mask already armed, with another mask
+  // that keeps the slice, with a mask without the slice, a write with ARM = 0,
+  // a refused arming, and two armings back to back of which the second is
+  // placed and carries the mask already armed.
+  task automatic run_inj_window_case(input int slice, input inj_write_kind_e kind,
+                                     input int offset);
+    logic [ 3:0] slice_bit;
+    logic [ 3:0] old_mask;
+    logic [ 3:0] expected;
+    logic [31:0] first_data;
+    logic [31:0] data;
+    int          done_cycle;
+    int          write_cycle;
+    int          setup_cycle;
+
+    // Arming in place
+    slice_bit = 4'b1 << slice;
+    old_mask  = 4'(urand(16)) | slice_bit;
+    check_write(AddrInjCtrl, {24'b0, old_mask, 1'(urand(2)), 2'(urand(3)), 1'b1});
+    repeat (4) @(negedge clk);
+    check_read(AddrInjCtrl);
+
+    // Write of this kind
+    first_data = {24'b0, 4'(urand(16)), 1'(urand(2)), 2'(urand(3)), 1'b1};
+    data       = {24'b0, 4'(urand(16)), 1'(urand(2)), 2'(urand(3)), 1'b1};
+    case (kind)
+      InjSameMask:    data[7:4] = old_mask;
+      InjOtherMask:   data[7:4] = old_mask ^ (4'b1 << ((slice + 1 + urand(3)) % NUM_SLICES));
+      InjMaskWithout: data[7:4] = data[7:4] & ~slice_bit;
+      InjDisarm:      data[0] = 1'b0;
+      InjRefused:     data[2:1] = 2'd3;
+      default:        data[7:4] = old_mask;
+    endcase
+
+    // The rule, case by case, with W the access cycle of the write. A done
+    // registered in W+1 or W+2 is dropped after an arming, one registered in W
+    // is lost to the write, and a refused write is no write.
+    if (kind == InjRefused) begin
+      expected = old_mask & ~slice_bit;
+    end else if (!data[0]) begin
+      expected = '0;
+    end else begin
+      expected = data[7:4] & ((offset <= -2) ? ~slice_bit : 4'hF);
+    end
+
+    // Done and write in their cycles
+    done_cycle         = cycle + 10;
+    write_cycle        = done_cycle + offset;
+    setup_cycle        = write_cycle - ((kind == InjPair) ? 3 : 1);
+    inj_done_at[slice] = done_cycle;
+    while (cycle < setup_cycle) begin
+      @(negedge clk);
+    end
+    if (kind == InjPair) begin
+      check_write(AddrInjCtrl, first_data);
+    end
+    check_write(AddrInjCtrl, data);
+
+    // PENDING holds an arming's mask over the cycles of this read
+    if ((kind != InjRefused) && data[0]) begin
+      check_read(AddrInjCtrl);
+    end
+    while (cycle < ((done_cycle > write_cycle) ? done_cycle : write_cycle) + 6) begin
+      @(negedge clk);
+    end
+    inj_done_at[slice] = -1;
+
+    // Placement, model against the rule, block against the model
+    if ((inj_write_cycle != write_cycle) || (inj_done_cycle[slice] != done_cycle)) begin
+      fail($sformatf("slice %0d offset %0d: write in cycle %0d and done in %0d, placed %0d and %0d",
+                     slice, offset, inj_write_cycle, inj_done_cycle[slice], write_cycle,
+                     done_cycle));
+    end
+    if (model_inj_pending !== expected) begin
+      fail($sformatf("slice %0d kind %s offset %0d: model PENDING %04b, rule gives %04b", slice,
+                     kind.name(), offset, model_inj_pending, expected));
+    end
+    check_read(AddrInjCtrl);
+    for (int index = 0; index < NUM_SLICES; index++) begin
+      if (slice_cfg[index].inj_arm !== model_inj_pending[index]) begin
+        fail($sformatf("slice %0d kind %s offset %0d: slice %0d inj_arm %0b, expected %0b", slice,
+                       kind.name(), offset, index, slice_cfg[index].inj_arm,
+                       model_inj_pending[index]));
+      end
+    end
+
+    // Disarm
+    check_write(AddrInjCtrl, 32'h0);
+  endtask
+
+  task automatic run_inj_window();
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int kind = 0; kind < InjWriteKinds; kind++) begin
+        for (int offset = -5; offset <= 5; offset++) begin
+          run_inj_window_case(slice, inj_write_kind_e'(kind), offset);
+        end
+      end
     end
   endtask
 
@@ -866,30 +1104,7 @@ module tb_cfg_ras;
     check_read(AddrMaintStatus);
   endtask
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
-    end
-    void'($urandom(seed));
-    rst_n            = 1'b0;
-    errors           = 0;
-    accesses         = 0;
-    wait_states      = 0;
-    slice_init       = '0;
-    slice_running    = '0;
-    maint_level_mode = 1'b0;
-    inj_respond      = 1'b0;
-    psel             = 1'b0;
-    penable          = 1'b0;
-    pwrite           = 1'b0;
-    paddr            = '0;
-    pwdata           = '0;
-    for (int slice = 0; slice < NUM_SLICES; slice++) begin
-      slice_status[slice] = '0;
-    end
-    clear_events();
-    @(negedge clk);
-    reset_block();
+  task automatic run_all();
     run_register_map();
     run_events();
     run_clear_race();
@@ -917,6 +1132,43 @@ module tb_cfg_ras;
     run_setup_in_reset(AddrId);
     run_setup_in_reset(AddrIrqEnable);
     check_all_registers();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "all";
+    end
+    rst_n            = 1'b0;
+    errors           = 0;
+    accesses         = 0;
+    wait_states      = 0;
+    slice_init       = '0;
+    slice_running    = '0;
+    maint_level_mode = 1'b0;
+    inj_respond      = 1'b0;
+    psel             = 1'b0;
+    penable          = 1'b0;
+    pwrite           = 1'b0;
+    paddr            = '0;
+    pwdata           = '0;
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      slice_status[slice] = '0;
+    end
+    clear_events();
+    @(negedge clk);
+    reset_block();
+    if (test_name == "inj_window") begin
+      run_inj_window();
+      check_all_registers();
+    end else if (test_name == "all") begin
+      run_all();
+    end else begin
+      $fatal(1, "unknown test %s", test_name);
+    end
 
     $display("%0d APB accesses", accesses);
     if (errors != 0) begin
