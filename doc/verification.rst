@@ -165,8 +165,13 @@ have testbenches in ``dv/unit/common``.
        the cycle of the write, where the stored code word must carry the
        injection of the DOUBLE then held. An arming that rises in the cycle
        of a beat write, or one cycle before it, must corrupt that beat's code
-       word and no other while it stays set over further line writes. The
-       unloaded read takes 4 cycles from request to first beat.
+       word and no other while it stays set over further line writes. A load
+       pulse raised while the arming stays set, from seven cycles before the
+       first injection to eight after it and with DOUBLE kept or changed, must
+       make exactly one injection into the first code word written at or after
+       the pulse, which is the first injection itself where the pulse comes no
+       later. Without a pulse no second word is corrupted. The unloaded read
+       takes 4 cycles from request to first beat.
      - in the tree, status kept by the test lists
    * - Tracker
      - Pools, chains, retry FIFOs, grant order, reservations, claim
