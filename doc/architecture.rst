@@ -673,6 +673,15 @@ full, so no event is lost. The configuration block captures the first event
 of each class, counts events per class and protocol errors per port, and
 drives one level interrupt from the status and enable registers. Injection
 corrupts the next code word that an armed slice writes to the chosen array.
+The pipeline and the data array each make one injection per arming and
+report it done in the next cycle. A done reaches the configuration block's
+register one cycle later, where it clears the slice's PENDING bit. Every
+write of INJ_CTRL with ARM = 1 also sends the slices a one-cycle load
+signal in the first cycle of the new PENDING value, which opens a new
+injection in an array that has made one while PENDING stayed set. A done
+that reaches the configuration block in the two cycles after such a write
+comes from an injection made before the new arming was seen, so it is
+dropped.
 
 An uncorrectable SF or SLC tag error invalidates the way and is fatal,
 because the lines the way tracked are no longer coherent or their dirty data

@@ -45,21 +45,20 @@ each.
 
    * - 1
      - The full top meets 480 MHz at the slow corner in the synthesis
-       estimate only, by 0.5 ps and at high effort
-     - Measured by ``make synth`` on the RTL as shipped (commit e697c4c):
-       estimate after buffering, 2,085,533 cells, 430,449 registers and
-       2,581,519 um2, with 0.5 ps of setup slack, in 465 s on two threads on
-       a machine shared with simulation runs. Its worst path runs from the
-       pointer of the top's RSP in FIFO to the output ``port_fab_rspi``
-       (5 levels, under the 0.30 share of the period that the top's ports
-       leave inside the block). The same RTL at the synthesis tool's default
-       effort misses by 50.1 ps on a path of 45 levels from the tracker's
-       request buffer through the request stage's acceptance to the phase
-       register of an entry, where commit f4f11c4, whose RTL differs in the
-       data array's injection alone, met by 3.3 ps. Slack on that path moves
-       by tens of ps with any change of the text, so the margin is small
-       against that spread. The full top has not been laid out, so no routed
-       timing exists.
+       estimate only, by 2.3 ps at high effort
+     - Measured by ``make synth`` on the RTL as shipped (commit a38bb6c):
+       estimate after buffering, 2,087,735 cells, 430,451 registers and
+       2,582,001 um2, with 2.3 ps of setup slack, in 898 s on two threads on
+       a machine shared with layouts and simulation runs. Its worst path
+       runs in the I/O port's descriptor queue from its ready input to its
+       output stage register (5 levels). The same RTL at the synthesis
+       tool's default effort meets by 28.1 ps on a path of 45 levels from
+       the tracker's request buffer through the request stage's acceptance
+       to the phase register of an entry, where commit e697c4c, whose RTL
+       differs in error injection alone, missed by 50.1 ps on that path.
+       Slack on that path moves by tens of ps with any change of the text,
+       so the margin is small against that spread. The full top has not
+       been laid out, so no routed timing exists.
    * - 2
      - ``.ci/run`` misses its 30-minute aim on 2 cores
      - A run of ``.ci/run`` on a clean clone of commit d6dec9b, whose RTL
@@ -419,7 +418,7 @@ each.
    * - 22
      - bw_slc_hit_d64 meets the throughput target with no margin, and
        misses it on seed 4
-     - On the RTL as shipped (commit e697c4c) bw_slc_hit_d64 measured 3.20
+     - On the RTL as shipped (commit a38bb6c) bw_slc_hit_d64 measured 3.20
        to 3.25 DAT out beats per cycle (median 3.22 to 3.23) on seeds 1 to 19
        and 217 in both simulators, and seed 4 measured just under 3.2 in
        both. Its listed seed passes. Only one read is pushed per rise of a bank's
@@ -483,18 +482,6 @@ each.
        each end, which the chiplet must meet. Timing every port between
        units on the joined routed netlists has not been run.
    * - 26
-     - An INJ_CTRL write with ARM = 1 in the three cycles after an
-       injection is made in a slice can lose that slice's new arming
-     - The configuration block clears PENDING on a slice's done without
-       telling which arming it belongs to, and a write of INJ_CTRL wins over
-       a done of the same cycle. A write with ARM = 1 made in the cycle of
-       the injection or the one after it is cleared by that injection's
-       done, so PENDING falls and the new injection is never made. A write
-       made two cycles after the injection drops the done, and PENDING then
-       stays set with no injection made, because the array that made the
-       injection holds it as made until PENDING falls. Writing ARM = 0 ends
-       that state. Found by reading the RTL, not run.
-   * - 27
      - Free entries of a class at its grant limit can stay unused while a
        back-invalidation or maintenance entry holds the link CAM
      - While 16 grants of a class wait for their resends, only a held new
