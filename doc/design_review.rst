@@ -465,6 +465,88 @@ cases sound. The faults it showed are given in the following table.
      - bw_slc_hit_d64 on its listed seed and seeds 1 to 3 in both
        simulators (Lisburn-HN Verification Plan, results under load).
 
+========================
+Injection arming review
+========================
+
+The change that sends the slices a load signal on each arming of INJ_CTRL
+and drops the dones of an earlier arming was reviewed from its description
+and the RTL of the units it touches before its RTL was written. The review
+worked a second write of INJ_CTRL in every cycle around an injection, with
+the same and another ARRAY, DOUBLE and SLICE_MASK, writes with ARM = 0,
+refused writes, two writes as close as APB allows, a pass that replays and
+reset. It also ran a cycle model of the old and the new logic against the
+specification's rule over 3,000 random runs of 400 cycles, in which the new
+logic gave no mismatch and the old one failed 2,640 runs. That model is not
+the RTL. The findings, the fixes and the checks that cover them are given
+in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 31 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - IR-1
+     - No bench reached the failing window. The unit benches lowered ARM
+       before arming again, the configuration bench sent no done while it
+       wrote INJ_CTRL, and the top-level tests armed again only with no
+       code word written between the two writes.
+     - high
+     - Tests that write INJ_CTRL in each cycle around an injection, at the
+       top and in the benches of the configuration block, the pipeline and
+       the data array.
+     - TOPTESTS
+   * - IR-2
+     - The configuration bench's stand-in slices could answer a done one
+       cycle after ARM, earlier than a slice can, and its check of the
+       controls sent to the slices ignored the load signal.
+     - low
+     - The bench models PENDING cycle by cycle, checks every control sent
+       to each slice in every cycle, load signal included, and places its
+       directed dones at chosen offsets from each write.
+     - cfg_ras, cfg_ras_seed2 and cfg_ras_inj_window pass in both
+       simulators.
+   * - IR-3
+     - No checker covered the new rule.
+     - low
+     - The configuration block's checker asserts that the load signal is a
+       single cycle with PENDING as written (``a_load_pending``,
+       ``a_load_pulse``), the data array's that at most one bank injects
+       in a cycle (``a_inject_one_word``), and a cover point counts a done
+       dropped after an arming (``c_inj_done_after_arming``).
+     - Held in every run of the tests above. The cover point is hit in
+       ``make test``.
+   * - IR-4
+     - The pipeline had 20.1 ps of WC setup slack in its layout and the
+       full top met by 0.5 ps, so one gate more on the injection's ready
+       term needed new timing figures.
+     - low
+     - None in the design. The four units whose RTL or ports changed were
+       laid out again and the full top synthesized again.
+     - ``make pnr`` of ``lhn_cfg_ras``, ``lhn_pipe``, ``lhn_slc_data`` and
+       ``lhn_maint_walk`` close at both corners and are proved equal
+       (Lisburn-HN Physical Design, layout results). ``make synth`` meets
+       by 2.3 ps.
+   * - IR-5
+     - The reset of the two new registers was not stated, and mutant M026
+       found its line by text that the aligned reset block changes.
+     - low
+     - Both registers reset to 0 asynchronously, and M026's row follows the
+       new text.
+     - ``make mutants``.
+   * - IR-6
+     - A simpler change in the configuration block alone, holding ARM low
+       for one cycle after a second arming, lets a code word written in
+       that cycle escape while PENDING reads 1.
+     - note
+     - Not taken, as it departs from the rule that the next code word takes
+       the injection.
+     - None needed
+
 ===================
 Retry grant review
 ===================
