@@ -1332,10 +1332,11 @@ fair_one_line   First-arrival order, one retry at most       ``make test``   pas
 Seed runs of the targets
 ------------------------
 
-The targets of the RTL as shipped (commit e697c4c) were run on seeds 1 to 19
+The targets of the RTL as shipped (commit a38bb6c) were run on seeds 1 to 19
 and the seed of each test list line, in both simulators, with the runner of
-``make test`` given a list of those seeds, four runs at a time in each
-simulator on cores shared with other simulation runs. Each row of the following table gives 20 runs per
+``make test`` given a list of those seeds, three runs at a time in Verilator
+and two in the second simulator, on cores shared with layouts and other
+simulation runs. Each row of the following table gives 20 runs per
 simulator. The two simulators gave the same figure on every seed. Every run
 passed except bw_slc_hit_d64 on seed 4, which measured just under 3.2 (shown
 rounded as 3.20) in both simulators. At depth 64 ten seeds measured 3.22 or
@@ -2749,6 +2750,14 @@ each of the eight streams keep 32 writes open against a stand-in home that
 waits 200 cycles between data beats, so the table fills, and the I/O write
 unit's checker asserts that the writes open never outnumber it. The test
 passes in both simulators, and the mutant fails it with 65 writes open.
+
+M038 to M040 were written on the lines of the injection load signal rather
+than drawn, so that each new rule has a fault of its own. M038 drops only
+the first of the two done cycles after an arming in the configuration
+block, M039 keeps the pipeline's used flag through a load, and M040 stops
+the data array from injecting in the load cycle. They are killed by
+cfg_ras_inj_window, pipe_inj_rearm and data_random, each of which also
+fails on the RTL before the load signal.
 
 Port faults
 -----------

@@ -71,7 +71,7 @@ The tools that run each step, and their versions, are listed in
 ## Results
 
 The targets are the specification's. The figures below were measured on the
-RTL as shipped (commit e697c4c) by the named top-level tests, with the runner
+RTL as shipped (commit a38bb6c) by the named top-level tests, with the runner
 of `make test`, on seeds 1 to 19 and the seed of each test's line in
 `dv/top/tests.txt`, in Verilator and in the second simulator. Both
 simulators gave the same figure on every seed. The latency rows give the
@@ -91,7 +91,7 @@ the layouts by `make pnr`. Open items are in
 | Random SLC-hit reads, 64 outstanding per requester     | 3.2 beats per cycle             | 3.20, 3.22 to 3.23, 3.25 (missed on seed 4) | bw_slc_hit_d64, seeds 1 to 19 and 217  |
 | 16 RD_UNIQUE to one line, order and retries            | 0 out of order, 1 retry at most | 0 out of order, 0 retries           | fair_one_line, seeds 1 to 19 and 204   |
 | 16 RD_UNIQUE and ATOMIC to one line, order and retries | 0 out of order, 1 retry at most | 0 out of order, 0 retries           | fair_one_line_atomic, seeds 1 to 19 and 205 |
-| Clock at the slow corner, full top                     | 480 MHz (2,083 ps)              | met, 0.5 ps of slack (estimate)     | make synth                             |
+| Clock at the slow corner, full top                     | 480 MHz (2,083 ps)              | met, 2.3 ps of slack (estimate)     | make synth                             |
 | Clock at both corners, each unit laid out              | 480 MHz (2,083 ps)              | 10 of 11 units met; lhn_tracker -301.5 ps at WC | make pnr                               |
 
 The slices were also measured with every requester streaming SLC misses over
