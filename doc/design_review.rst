@@ -499,7 +499,10 @@ in the following table.
      - Tests that write INJ_CTRL in each cycle around an injection, at the
        top and in the benches of the configuration block, the pipeline and
        the data array.
-     - TOPTESTS
+     - inj_rearm_sf, inj_rearm_tag and inj_rearm_data at the top,
+       cfg_ras_inj_window, pipe_inj_rearm and the data bench's load round
+       (in every data test). Each fails on the RTL before the change and
+       passes after it.
    * - IR-2
      - The configuration bench's stand-in slices could answer a done one
        cycle after ARM, earlier than a slice can, and its check of the
