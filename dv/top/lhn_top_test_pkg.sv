@@ -348,6 +348,10 @@ package lhn_top_test_pkg;
           cfg.mem_write_lat_max = 400;
           cfg.set_backpressure(90);
         end
+        "inj_rearm_sf", "inj_rearm_tag": begin
+          cfg.mem_read_lat_min = 8;
+          cfg.mem_read_lat_max = 8;
+        end
         "dr9_wb_reorder": begin
           cfg.mem_write_lat_min = 2;
           cfg.mem_write_lat_max = 300;
@@ -446,6 +450,9 @@ package lhn_top_test_pkg;
         "reg_inject":             reg_inject();
         "inj_cancel_data":        inj_cancel_data();
         "inj_redouble_data":      inj_redouble_data();
+        "inj_rearm_sf":           inj_rearm_sf();
+        "inj_rearm_tag":          inj_rearm_tag();
+        "inj_rearm_data":         inj_rearm_data();
         "reg_irq":                reg_irq();
         "io_bursts":              io_bursts();
         "io_page_burst":          io_page_burst();

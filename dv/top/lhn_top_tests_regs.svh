@@ -549,6 +549,358 @@
     endtask
 
     // -------------------------------------------------------------------------
+    // Injection armed again around its code word
+    // -------------------------------------------------------------------------
+
+    // First offset of the second arming's APB setup phase from a request's
+    // REQ valid cycle, and the ports of slice s (base + s)
+    localparam int RearmFirstOffset = -2;
+    localparam int RearmRequestPort = 12;
+    localparam int RearmNextPort    = 8;
+    localparam int RearmReadPort    = 5;
+    localparam int RearmSlices      = int'(NUM_SLICES);
+
+    // Lines of one step in one slice: k = 0 and 2 share one SF and SLC set,
+    // k = 1 and 3 the next one
+    function lhn_laddr_t rearm_line(int index, int slice, int k);
+      return lhn_make_line(slice, {3'b000, 11'h500 + 11'(2 * index + k % 2)}, 28'h1E00 + 28'(4 * index + k));
+    endfunction
+
+    function int rearm_set(int array, lhn_laddr_t line);
+      return (array == 0) ? int'(line[10:0]) : int'(line[9:0]);
+    endfunction
+
+    // The request that writes the array: EVICT of a held line for the SF and
+    // WR_UNIQUE_FULL for the tags and the data
+    function lhn_opcode_e rearm_op(int array);
+      return (array == 0) ? OP_EVICT : OP_WR_UNIQUE_FULL;
+    endfunction
+
+    function lhn_rn_op rearm_issue(int port, lhn_opcode_e op, lhn_laddr_t line);
+      if (op == OP_WR_UNIQUE_FULL) return env.rn[port].issue_write(line, 1'b1, rng.line(), '1);
+      return env.rn[port].issue(op, line);
+    endfunction
+
+    // Status, counts and captures of the two classes of an array, read and
+    // then cleared. The SF and tag captures are read without their address,
+    // which names the reading pass.
+    task rearm_log(int array, output bit [31:0] status, output bit [31:0] counts[2], output bit [31:0] captures[2][4]);
+      settle();
+      read_reg(REG_ERR_STATUS, status);
+      for (int double_bit = 0; double_bit < 2; double_bit++) begin
+        int cls;
+        cls = ecc_class(array, 1'(double_bit));
+        read_reg(err_count(cls), counts[double_bit]);
+        captures[double_bit] = '{32'h0, 32'h0, 32'h0, 32'h0};
+        for (int k = (array == 2) ? 0 : 2; k < 4; k++) read_reg(capture(cls, 4'(4 * k)), captures[double_bit][k]);
+      end
+      write_reg(REG_ERR_STATUS, StatusMask);
+      for (int double_bit = 0; double_bit < 2; double_bit++) begin
+        write_reg(err_count(ecc_class(array, 1'(double_bit))), 32'h0);
+      end
+    endtask
+
+    // ERR_STATUS holds exactly the classes of the array that counted
+    function bit rearm_status_ok(int array, bit [31:0] status, bit [31:0] counts[2]);
+      bit [31:0] expected;
+      expected = '0;
+      for (int double_bit = 0; double_bit < 2; double_bit++) begin
+        if (counts[double_bit] != 0) expected |= 32'(1) << ecc_class(array, 1'(double_bit));
+      end
+      return status == expected;
+    endfunction
+
+    // A capture of the slice and set with the syndrome of the injected bits
+    function bit rearm_capture_ok(int array, bit [31:0] regs[4], int slice, lhn_laddr_t line, bit double_bit);
+      return regs[3][31] && int'(regs[2][17:16]) == slice && int'(regs[2][10:0]) == rearm_set(array, line) &&
+             regs[3][7:0] == (double_bit ? InjectDoubleSyndrome : InjectSingleSyndrome);
+    endfunction
+
+    // A data capture also names the line, the reading port and RD_SHARED
+    function bit rearm_data_capture_ok(bit [31:0] regs[4], int slice, lhn_laddr_t line, int port, bit double_bit);
+      return rearm_capture_ok(2, regs, slice, line, double_bit) && {regs[1][15:0], regs[0]} == lhn_addr_of(line) &&
+             int'(regs[2][24:20]) == port && int'(regs[3][11:8]) == int'(OP_RD_SHARED);
+    endfunction
+
+    // Words of the beats read without poison against the data written
+    function bit rearm_data_ok(lhn_rn_op read, lhn_line_t written);
+      for (int b = 0; b < BEATS_PER_LINE; b++) begin
+        if (!read.rpoison[b] && lhn_beat_of(read.rdata, b) != lhn_beat_of(written, b)) return 1'b0;
+      end
+      return read.rerr == 0;
+    endfunction
+
+    // The requests of one step, which runs offset first + s in slice s. Both
+    // armings load all four slices, the first with DOUBLE 0 and the second
+    // with DOUBLE 1, so the kind of an injection tells which arming made it.
+    // Each slice's request of line A has its REQ valid offset cycles before
+    // the second arming's APB setup phase. A request is queued in the cycle
+    // before its REQ valid and the APB write in the cycle before its setup
+    // phase, and the placement is checked against the cycles that the port
+    // and the APB driver record. INJ_CTRL is read once every request of A
+    // has ended, then each slice requests line B, after which no PENDING bit
+    // may stay set.
+    task rearm_requests(int array, int index, int first, output lhn_rn_op requests[NUM_SLICES][2],
+                        output bit [31:0] after_first, output longint setup_cycle);
+      lhn_apb_access access;
+      lhn_opcode_e   op;
+      longint        last_cycle;
+      int            lead;
+      int            offsets[NUM_SLICES];
+      op = rearm_op(array);
+      write_reg(REG_INJ_CTRL, inj_ctrl(1'b0, array, 1'b0, 4'hF));
+      write_reg(REG_INJ_CTRL, inj_ctrl(1'b1, array, 1'b0, 4'hF));
+      if (array == 2) for (int s = 0; s < NUM_SLICES; s++) void'(env.ref_home.inj_arm(s));
+
+      foreach (offsets[s]) offsets[s] = first + s;
+      lead        = (offsets[NUM_SLICES-1] > 0) ? offsets[NUM_SLICES-1] : 0;
+      setup_cycle = lhn_clock::now + 1 + longint'(lead);
+      last_cycle  = (first < 0) ? setup_cycle - longint'(first) : setup_cycle;
+      access      = null;
+      for (longint cycle = lhn_clock::now + 1; cycle <= last_cycle; cycle++) begin
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          if (setup_cycle - longint'(offsets[s]) == cycle) begin
+            requests[s][0] = rearm_issue(RearmRequestPort + s, op, rearm_line(index, s, 0));
+          end
+        end
+        if (cycle == setup_cycle) access = env.apb.post(1'b1, REG_INJ_CTRL, inj_ctrl(1'b1, array, 1'b1, 4'hF));
+        env.wait_cycles(1);
+      end
+      while (!access.done) env.wait_cycles(1);
+      check(!access.slverr, $sformatf("offsets %0d to %0d: the second arming was answered PSLVERR", first,
+                                      first + RearmSlices - 1));
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        env.wait_op(requests[s][0]);
+        check(access.setup_cycle - requests[s][0].first_accept == longint'(offsets[s]),
+              $sformatf("offset %0d: APB setup in cycle %0d and REQ valid in cycle %0d", offsets[s],
+                        access.setup_cycle, requests[s][0].first_accept));
+      end
+      settle();
+      read_reg(REG_INJ_CTRL, after_first);
+
+      // Next code word of each slice
+      for (int s = 0; s < NUM_SLICES; s++) requests[s][1] = rearm_issue(RearmNextPort + s, op, rearm_line(index, s, 1));
+      for (int s = 0; s < NUM_SLICES; s++) env.wait_op(requests[s][1]);
+      await_pending(array, 1'b1, 4'hF, 4'h0, $sformatf("offsets %0d to %0d: after the requests of line B", first,
+                                                       first + RearmSlices - 1));
+    endtask
+
+    // Data, one slice of a step: ports 5 and 6 read lines A and B. The
+    // outcomes allowed are:
+    //   0  second arming first: beat 0 of A double, nothing else
+    //   1  first arming on beat 0 of A, second on beat 1 of A
+    //   2  first arming on beat 0 of A, PENDING set after COMP, second on
+    //      beat 0 of B
+    // An offset up to 0 takes effect before the request arrives, so it
+    // allows outcome 0 only. COMP follows the beat writes, so a setup phase
+    // after it allows outcome 2 only.
+    task rearm_data_slice(int index, int slice, int offset, lhn_rn_op writes[2], bit pending, longint setup_cycle,
+                          output int outcome, ref int flaws);
+      lhn_laddr_t lines[2];
+      lhn_rn_op   reads[2];
+      bit [31:0]  status;
+      bit [31:0]  counts[2];
+      bit [31:0]  captures[2][4];
+      bit         ok;
+      int         allowed_first;
+      int         allowed_last;
+      foreach (lines[k]) lines[k] = rearm_line(index, slice, k);
+      foreach (reads[k]) reads[k] = env.rn[RearmReadPort + k].issue(OP_RD_SHARED, lines[k]);
+      foreach (reads[k]) env.wait_op(reads[k]);
+      rearm_log(2, status, counts, captures);
+
+      outcome = -1;
+      ok      = rearm_status_ok(2, status, counts);
+      if (reads[0].rpoison == 2'b01 && reads[1].rpoison == 2'b00 && counts[0] == 0 && counts[1] == 1 && !pending) begin
+        outcome = 0;
+        ok &= rearm_data_capture_ok(captures[1], slice, lines[0], RearmReadPort, 1'b1);
+      end else if (reads[0].rpoison == 2'b10 && reads[1].rpoison == 2'b00 && counts[0] == 1 && counts[1] == 1 &&
+                   !pending) begin
+        outcome = 1;
+        ok &= rearm_data_capture_ok(captures[0], slice, lines[0], RearmReadPort, 1'b0);
+        ok &= rearm_data_capture_ok(captures[1], slice, lines[0], RearmReadPort, 1'b1);
+      end else if (reads[0].rpoison == 2'b00 && reads[1].rpoison == 2'b01 && counts[0] == 1 && counts[1] == 1 &&
+                   pending) begin
+        outcome = 2;
+        ok &= rearm_data_capture_ok(captures[0], slice, lines[0], RearmReadPort, 1'b0);
+        ok &= rearm_data_capture_ok(captures[1], slice, lines[1], RearmReadPort + 1, 1'b1);
+      end
+      allowed_first = (setup_cycle > writes[0].done_cycle) ? 2 : 0;
+      allowed_last  = (offset <= 0) ? 0 : 2;
+      ok &= outcome >= allowed_first && outcome <= allowed_last;
+      foreach (reads[k]) ok &= rearm_data_ok(reads[k], writes[k].wdata);
+      $display("%0s: offset %0d slice %0d: REQ valid %0d, COMP +%0d, PENDING %0d after COMP; poison A %02b B %02b, DATA_CORR %0d, DATA_UNCORR %0d; outcome %0d of %0d to %0d: %0s",
+               name, offset, slice, writes[0].first_accept, writes[0].done_cycle - writes[0].first_accept, pending,
+               reads[0].rpoison, reads[1].rpoison, counts[0], counts[1], outcome, allowed_first, allowed_last,
+               ok ? "as specified" : "NOT AS SPECIFIED");
+      if (!ok) flaws++;
+    endtask
+
+    // SF or tags, one slice of a step: a READ_ONCE of another line in the
+    // set of A and one in the set of B read both sets. The second arming is
+    // always made, and its uncorrectable entry is counted once, in the set of
+    // A or of B. The pass that counts it can be a later pass of the requests
+    // themselves, so the slice takes the location from the log of the
+    // requests (found) when the reads do not count it. A corrected entry is
+    // counted by every pass that reads its set, and the number of passes is
+    // not specified, so corrected errors are checked for presence and
+    // capture only. The outcomes allowed are:
+    //   0  second arming first: A double, nothing corrected
+    //   1  first arming on A, second on a later write of A's own request
+    //   2  first arming on A, PENDING set after the request, second on B
+    // An offset up to 0 allows outcome 0 only.
+    task rearm_ecc_slice(int array, int index, int slice, int offset, lhn_rn_op requests[2], bit pending, int found,
+                         ref int unplaced, output int outcome, ref int flaws);
+      lhn_laddr_t  lines[4];
+      lhn_io_burst reads[2];
+      bit [31:0]   status;
+      bit [31:0]   counts[2];
+      bit [31:0]   captures[2][4];
+      bit          ok;
+      bit          single;
+      int          location;
+      foreach (lines[k]) lines[k] = rearm_line(index, slice, k);
+      foreach (reads[k]) begin
+        reads[k] = env.io.make(1'b0, lhn_addr_of(lines[2 + k]), AXI_BURST_INCR, 5, 1, 1 + k);
+        env.io.submit(reads[k]);
+      end
+      foreach (reads[k]) env.wait_burst(reads[k]);
+      rearm_log(array, status, counts, captures);
+
+      ok       = rearm_status_ok(array, status, counts) && counts[1] <= 1 && !(counts[1] == 1 && found >= 0);
+      single   = counts[0] != 0;
+      location = found;
+      if (single) ok &= rearm_capture_ok(array, captures[0], slice, lines[0], 1'b0);
+      if (counts[1] == 1) begin
+        location = -2;
+        if (rearm_capture_ok(array, captures[1], slice, lines[0], 1'b1)) location = 0;
+        if (rearm_capture_ok(array, captures[1], slice, lines[1], 1'b1)) location = 1;
+      end else if (found < 0) begin
+        location = (unplaced > 0) ? -1 : -3;
+        if (unplaced > 0) unplaced--;
+      end
+      outcome = -1;
+      if (!single && (location == 0 || location == -1)) outcome = 0;
+      if (single && (location == 0 || (location == -1 && !pending))) outcome = 1;
+      if (single && (location == 1 || location == -1) && pending) outcome = 2;
+      ok &= outcome >= 0 && (offset > 0 || outcome == 0);
+      $display("%0s: offset %0d slice %0d: REQ valid %0d, done +%0d, PENDING %0d after it; read of the sets: %0s_CORR %0d (%0s), %0s_UNCORR %0d, uncorrectable entry %0s; outcome %0d: %0s",
+               name, offset, slice, requests[0].first_accept, requests[0].done_cycle - requests[0].first_accept,
+               pending, (array == 0) ? "SF" : "TAG", counts[0], single ? "set of A" : "none",
+               (array == 0) ? "SF" : "TAG", counts[1],
+               (location == 0) ? "in the set of A" : (location == 1) ? "in the set of B" :
+               (location == -1) ? "counted by the requests" : (location == -2) ? "outside both sets" : "not found",
+               outcome, ok ? "as specified" : "NOT AS SPECIFIED");
+      if (!ok) flaws++;
+
+      // A dirty line whose tag is uncorrectable is lost, and no later step
+      // uses its set. The SF entries written by the evictions are invalid.
+      if (array == 1 && outcome >= 0) env.ref_home.slc_lost(lines[(outcome == 2) ? 1 : 0]);
+    endtask
+
+    // Uncorrectable entries counted by the requests of an SF or tag step.
+    // The capture places one of them in its slice and set, and the others
+    // (unplaced) are given to the first slices whose reads count none.
+    task rearm_found(int array, int index, int first, output int found[NUM_SLICES], output int unplaced, ref int flaws);
+      bit [31:0] status;
+      bit [31:0] counts[2];
+      bit [31:0] captures[2][4];
+      bit        ok;
+      rearm_log(array, status, counts, captures);
+      ok       = rearm_status_ok(array, status, counts);
+      unplaced = int'(counts[1]);
+      foreach (found[s]) found[s] = -1;
+      if (counts[0] != 0) begin
+        ok &= rearm_capture_ok(array, captures[0], int'(captures[0][2][17:16]),
+                               rearm_line(index, int'(captures[0][2][17:16]), 0), 1'b0);
+      end
+      if (counts[1] != 0) begin
+        int s;
+        s  = int'(captures[1][2][17:16]);
+        ok = ok && (rearm_capture_ok(array, captures[1], s, rearm_line(index, s, 0), 1'b1) ||
+                    rearm_capture_ok(array, captures[1], s, rearm_line(index, s, 1), 1'b1));
+        found[s] = rearm_capture_ok(array, captures[1], s, rearm_line(index, s, 0), 1'b1) ? 0 : 1;
+        unplaced--;
+      end
+      $display("%0s: offsets %0d to %0d: the requests counted %0d corrected and %0d uncorrectable entries%0s", name,
+               first, first + RearmSlices - 1, counts[0], counts[1], ok ? "" : ", NOT AS SPECIFIED");
+      if (!ok) flaws++;
+    endtask
+
+    // Steps of four offsets up to last_offset. The outcome of each offset
+    // must be allowed, and the last step must reach past the first arming's
+    // injection in every slice.
+    task rearm_sweep(int array, int last_offset);
+      int tally[3];
+      int flaws;
+      int index;
+      int outcome;
+      int reached;
+      flaws = 0;
+      index = 0;
+      tally = '{0, 0, 0};
+
+      // Lines that the SF steps evict, held by the ports that evict them
+      if (array == 0) begin
+        lhn_rn_op reads[$];
+        for (int step = 0; step <= (last_offset - RearmFirstOffset) / RearmSlices; step++) begin
+          for (int s = 0; s < NUM_SLICES; s++) begin
+            reads.push_back(env.rn[RearmRequestPort + s].issue(OP_RD_SHARED, rearm_line(step, s, 0)));
+            reads.push_back(env.rn[RearmNextPort + s].issue(OP_RD_SHARED, rearm_line(step, s, 1)));
+          end
+        end
+        foreach (reads[k]) env.wait_op(reads[k]);
+        settle();
+      end
+
+      for (int first = RearmFirstOffset; first <= last_offset; first += RearmSlices) begin
+        lhn_rn_op  requests[NUM_SLICES][2];
+        bit [31:0] after_first;
+        longint    setup_cycle;
+        int        found[NUM_SLICES];
+        int        unplaced;
+        rearm_requests(array, index, first, requests, after_first, setup_cycle);
+        check(after_first == inj_status(array, 1'b1, 4'hF, after_first[11:8]),
+              $sformatf("offsets %0d to %0d: INJ_CTRL reads %08h after the requests of line A", first,
+                        first + RearmSlices - 1, after_first));
+        if (array != 2) rearm_found(array, index, first, found, unplaced, flaws);
+        reached = 0;
+        for (int s = 0; s < NUM_SLICES; s++) begin
+          if (array == 2) begin
+            rearm_data_slice(index, s, first + s, requests[s], after_first[8 + s], setup_cycle, outcome, flaws);
+          end else begin
+            rearm_ecc_slice(array, index, s, first + s, requests[s], after_first[8 + s], found[s], unplaced, outcome,
+                            flaws);
+          end
+          if (outcome >= 0) tally[outcome]++;
+          if (outcome == 2) reached++;
+        end
+        if (array != 2) begin
+          check(unplaced == 0, $sformatf("offsets %0d to %0d: %0d uncorrectable entries counted by the requests belong to no slice",
+                                         first, first + RearmSlices - 1, unplaced));
+        end
+        index++;
+      end
+      $display("%0s: offsets %0d to %0d: %0d second arming first, %0d both in the first request, %0d second on the next request, %0d not as specified",
+               name, RearmFirstOffset, last_offset, tally[0], tally[1], tally[2], flaws);
+      check(reached == NUM_SLICES, $sformatf("the last step reached past the first injection in %0d slices", reached));
+      check(flaws == 0, $sformatf("%0d offsets or steps of the second arming not as specified", flaws));
+      if (array != 2) reset_after_fatal(ecc_class(array, 1'b1));
+    endtask
+
+    task inj_rearm_sf();
+      rearm_sweep(0, 29);
+    endtask
+
+    task inj_rearm_tag();
+      rearm_sweep(1, 41);
+    endtask
+
+    task inj_rearm_data();
+      rearm_sweep(2, 45);
+    endtask
+
+    // -------------------------------------------------------------------------
     // Interrupt
     // -------------------------------------------------------------------------
 
