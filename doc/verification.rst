@@ -165,8 +165,13 @@ have testbenches in ``dv/unit/common``.
        the cycle of the write, where the stored code word must carry the
        injection of the DOUBLE then held. An arming that rises in the cycle
        of a beat write, or one cycle before it, must corrupt that beat's code
-       word and no other while it stays set over further line writes. The
-       unloaded read takes 4 cycles from request to first beat.
+       word and no other while it stays set over further line writes. A load
+       pulse raised while the arming stays set, from seven cycles before the
+       first injection to eight after it and with DOUBLE kept or changed, must
+       make exactly one injection into the first code word written at or after
+       the pulse, which is the first injection itself where the pulse comes no
+       later. Without a pulse no second word is corrupted. The unloaded read
+       takes 4 cycles from request to first beat.
      - in the tree, status kept by the test lists
    * - Tracker
      - Pools, chains, retry FIFOs, grant order, reservations, claim
@@ -175,7 +180,13 @@ have testbenches in ``dv/unit/common``.
    * - Slice pipeline
      - Every cell of the decision and completion tables against the table of
        the message-level model, set hazards, bank write slots, victim
-       choice, replay wake events
+       choice, replay wake events. Injected SF and tag errors are read back.
+       With ARM held set, a second load pulse is placed in each cycle from
+       three before to seven after an injection (inj_rearm). The first code
+       word of the array written in or after the pulse cycle must take the
+       injection of the new arming, with its done one cycle later, and no
+       later write may take one. Without the pulse no second injection is
+       made.
      - passes
    * - Requester port
      - Credits, every protocol check, stamps, egress buffers
@@ -183,6 +194,15 @@ have testbenches in ``dv/unit/common``.
    * - I/O port
      - Burst splitting of every type, size and length, against an
        independent byte-level model
+     - passes
+   * - Configuration block, INJ_CTRL writes around a done
+       (cfg_ras_inj_window)
+     - A write of INJ_CTRL at each cycle from five before to five after a
+       slice's injection done: armings with the mask already armed, with
+       another mask with and without the slice, two armings back to back,
+       writes with ARM = 0 and refused armings. PENDING is checked as read
+       and as driven to the slices, and inj_load in every cycle, against a
+       cycle model of the testbench.
      - passes
 
 ==============
