@@ -256,7 +256,7 @@ each.
      - ``make sweep`` ran every random scenario on 20 seeds in Verilator and
        5 in the second simulator at 20,000 cycles per run on the RTL of
        commits 2649ddb, 6ceead5 and 6c78026 (Lisburn-HN Verification Plan,
-       seed sweep). On the RTL as shipped (commit e697c4c), ``make sweep
+       seed sweep). On the RTL as shipped (commit a38bb6c), ``make sweep
        SEEDS=2 SIM=verilator`` ran every random scenario on seeds 1000 and
        1001, and all 24 runs passed. The sweep of 20 and 5 seeds was not run
        on the RTL as shipped.

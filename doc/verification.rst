@@ -613,6 +613,38 @@ The register and RAS tests are given in the following table.
        captured with syndrome 0x0C and return beat 0 poisoned, and nothing
        else.
      - passes
+   * - inj_rearm_data
+     - An SLC data arming with DOUBLE 0 of all four slices is loaded again
+       with DOUBLE 1, with the APB setup phase placed at every offset from
+       2 cycles before to 45 cycles after the REQ valid cycle of a
+       whole-line write (COMP at about 35 cycles). Each step runs four
+       offsets, offset k + s in slice s, and a whole-line write of a second
+       line in each slice follows. Both lines are read back slice by slice.
+       Each offset must show one of the specified outcomes, with exact
+       DATA_CORR and DATA_UNCORR counts, captures with syndrome 0x07 or 0x0C
+       and beat poison: the second arming alone (beat 0 of the first line
+       double), both on the first line (beat 0 single, beat 1 double), or
+       the first arming on beat 0 of the first line with PENDING still set
+       after COMP and the second on beat 0 of the next line. PENDING must
+       clear after the next writes. An offset up to 0 allows only the first
+       outcome, and a setup phase after COMP only the last.
+     - passes
+   * - inj_rearm_sf, inj_rearm_tag
+     - The sweep of inj_rearm_data for the SF, on EVICT of held lines
+       (offsets -2 to 29, COMP at about 15 cycles), and for the SLC tags,
+       on WR_UNIQUE_FULL (offsets -2 to 41, COMP at about 35 cycles), with
+       memory reads answered after 8 cycles. A READ_ONCE of another line in
+       each set of a slice reads the sets again. The double-bit arming must
+       be made exactly once per slice, counted once as SF_UNCORR or
+       TAG_UNCORR in the set of the first or of the next request, and
+       PENDING must clear after the next request. A corrected entry must be
+       present in the first set exactly when the first arming was made, and
+       the double-bit entry may be in the next set only if PENDING was
+       still set after the first request. Corrected counts are checked for
+       presence and capture only, because the number of passes that read a
+       set is not specified. Every offset uses sets of its own, so the block
+       is reset once, after the sweep.
+     - passes
    * - reg_capture_hold
      - A MEM_READ capture holds the first error through a second event and
        writes of the other status bits and of the counter, and is loaded
