@@ -643,7 +643,10 @@ The register and RAS tests are given in the following table.
        still set after the first request. Corrected counts are checked for
        presence and capture only, because the number of passes that read a
        set is not specified. Every offset uses sets of its own, so the block
-       is reset once, after the sweep.
+       is reset once, after the sweep. An uncorrectable entry that no
+       capture places is given to a slice of its step, so a change in the
+       passes that read the sets could move a failure to another offset of
+       that step.
      - passes
    * - reg_capture_hold
      - A MEM_READ capture holds the first error through a second event and
