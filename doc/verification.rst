@@ -2962,14 +2962,14 @@ the whole run.
      - 3,389 s
      - 6,599 s
      - Test stage 3,135 s. Six other cores loaded (load average 4 to 8).
+       Five tests failed, fixed or marked in the tree as shipped
    * - Error injection armed from PENDING (commit d6dec9b), coverage in the
        test stage, every compile from an empty cache
      - 2
      - 3,446 s
      - 6,707 s
      - Test stage 3,199 s, 410 passed and the four ``known`` runs failed.
-       The other six cores ran unit tests for part of the run
-       Five tests failed, fixed or marked in the tree as shipped
+       The other six cores ran unit tests for part of the run.
 
 The 2-core runs were pinned with ``taskset -c 0,1`` while other work loaded
 the remaining six cores, and the 6-core run with ``taskset -c 2-7``. The
