@@ -60,18 +60,20 @@ each.
        so the margin is small against that spread. The full top has not
        been laid out, so no routed timing exists.
    * - 2
-     - ``.ci/run`` misses its 30-minute aim on 2 cores
-     - A run of ``.ci/run`` on a clean clone of commit d6dec9b, whose RTL
-       and top-level tests are those shipped, pinned to 2 cores
-       (``taskset -c 0,1``, empty home directory, every compile from an
-       empty cache), passed in 3,446 s and 6,707 s of CPU time, within the
-       limit of 75 minutes set for a 2-core machine. Other processes were
-       kept off those two cores, and the other six ran unit tests for part
-       of the run. Its stages took: lint 96 s, test 3,199 s (6,333 s of CPU
-       time, of which the top-level bench's Verilator build took 981 s of
-       wall time), coverage 3 s, elab 2 s, formal 138 s and mutants 8 s.
-       The tree as shipped adds one round to the data array's unit bench,
-       which was not timed on 2 cores.
+     - ``.ci/run`` took over the 75 minutes set for a 2-core machine, and
+       misses its 30-minute aim
+     - A run of ``.ci/run`` on a clean clone of commit 67167a8, whose RTL
+       and tests are those shipped, pinned to 2 cores (``taskset -c 0,1``,
+       empty home directory, every compile from an empty cache), passed in
+       6,436 s and about 12,620 s of CPU time, with the other six cores
+       idle. Its stages took: lint 126 s, test 6,008 s (11,929 s of CPU
+       time, 420 passed and the four ``known`` runs failed), coverage 6 s,
+       elab 6 s, formal 263 s and mutants 27 s. The same kind of run of
+       commit d6dec9b, with ten fewer runs, took 3,446 s and 6,707 s of CPU
+       time. The builds alone took 4,030 s of job time in this run, the
+       top-level bench 1,835 s of CPU time against 981 s of wall time in
+       that one. The cause of the doubled CPU time was not found, and the
+       run was not repeated.
    * - 3
      - The formal proofs run at small sizes, and prove the tracker's line
        chains at 3 entries and the I/O write unit with increasing bursts only
@@ -404,7 +406,7 @@ each.
        and keeps 0.33 x 74 cycles, about 24.7 reads, in flight. The 36 reads
        of the target need 1.5 passes per cycle, or 1.0 with no completion
        pass for a read from memory, so the target cannot be met as
-       designed. On the RTL as shipped (commit e697c4c) the slices run at
+       designed. On the RTL as shipped (commit a38bb6c) the slices run at
        that ceiling at every depth the interface allows: bw_mem_stream_d16
        kept 25.1 to 25.4 reads in flight per slice at 2.67 DAT out beats per
        cycle, bw_mem_stream_d32 25.1 to 25.7 at 2.68, and
@@ -433,7 +435,7 @@ each.
      - bw_mem_stream_d64 misses its limits of 24.6 reads in flight and
        2.66 beats per cycle in the window that starts 800 cycles after the
        first request
-     - On the RTL as shipped (commit e697c4c) it measured 24.1 to 25.1 reads
+     - On the RTL as shipped (commit a38bb6c) it measured 24.1 to 25.1 reads
        in flight per slice and 2.50 DAT out beats per cycle on its listed
        seed in both simulators, with every class leaving retry. The RTL of
        commit f4f11c4 gave 2.48 to 2.49 beats on seeds 1 and 2 in

@@ -1664,8 +1664,8 @@ after acceptance.
 The bw_mem_stream lines of depth 16, 32 and 64 were run on their listed
 seeds with ``make test`` in both simulators, which gave the same figures, on
 the RTL of commit 829f67f, before the line bucket hash was folded above the
-slice bits and the grants of a class were limited to 16, and on the RTL as
-shipped (commit e697c4c). They are given in the following table, with the
+slice bits and the grants of a class were limited to 16, and on the RTL of
+commit e697c4c. They are given in the following table, with the
 range over the four slices where a figure is per slice. Longest run is the
 longest run of window cycles in which a slice and class had a retried
 request waiting.
@@ -1681,6 +1681,10 @@ bw_mem_stream_d32          e697c4c  223   25.1 to 25.7     2.68   0            1
 bw_mem_stream_d64          e697c4c  224   24.1 to 25.1     2.50   258 to 300   158     fails
 bw_mem_stream_d64_settled  e697c4c  226   25.1 to 25.8     2.68   0            169     passes
 =========================  =======  ====  ===============  =====  ===========  ======  =======
+
+The ``.ci/run`` of commit 67167a8, whose RTL is that shipped (a38bb6c),
+gave the same reads in flight, beats and longest runs as e697c4c at every
+depth in both simulators. Its RETRY counts were not read.
 
 On the RTL of commit 829f67f the GENERAL class of every slice was in retry
 for the whole window at depths 32 and 64, with up to 78 (depth 32) and 191
@@ -2970,12 +2974,21 @@ the whole run.
      - 6,707 s
      - Test stage 3,199 s, 410 passed and the four ``known`` runs failed.
        The other six cores ran unit tests for part of the run.
+   * - Injection load signal (commit 67167a8, RTL a38bb6c), coverage in
+       the test stage, every compile from an empty cache
+     - 2
+     - 6,436 s
+     - about 12,620 s
+     - Test stage 6,008 s (11,929 s of CPU time), 420 passed and the four
+       ``known`` runs failed. Formal 263 s. The other six cores were idle.
 
 The 2-core runs were pinned with ``taskset -c 0,1`` while other work loaded
 the remaining six cores, and the 6-core run with ``taskset -c 2-7``. The
 2-core run of commit 1e597f6 took 112 minutes beside heavy work. The run of
 commit ba8a2e3 took 57 minutes with the other cores lightly loaded, within
-the 75 minutes set for a 2-core machine and over the aim of 30. The gains of the single build
+the 75 minutes set for a 2-core machine and over the aim of 30. The run of
+commit 67167a8 took 107 minutes, over that limit (Lisburn-HN Known Issues,
+item 2). The gains of the single build
 and run options were measured one job at a time and are given in the
 following table, in CPU time. The later rows were measured beside other work
 at a load average of 25 to 40 on 8 cores, where the same build took up to a
