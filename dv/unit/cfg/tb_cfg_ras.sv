@@ -124,16 +124,20 @@ module tb_cfg_ras;
     $error("%s", message);
   endtask
 
-  task automatic model_reset();
-    model_irq_en        = 1'b1;
-    model_status        = '0;
-    model_irq_enable    = 11'h00A;
+  task automatic model_inj_clear();
     model_inj_array     = '0;
     model_inj_double    = 1'b0;
     model_inj_mask      = '0;
     model_inj_pending   = '0;
     model_inj_done_seen = '0;
     model_inj_arm_age   = InjNoWindow;
+  endtask
+
+  task automatic model_reset();
+    model_irq_en        = 1'b1;
+    model_status        = '0;
+    model_irq_enable    = 11'h00A;
+    model_inj_clear();
     model_maint_op      = '0;
     model_slice_busy    = '0;
     model_refused       = 1'b0;
@@ -506,14 +510,7 @@ module tb_cfg_ras;
     logic [ 3:0] done_now;
 
     // Reset
-    if (!rst_n) begin
-      model_inj_array     = '0;
-      model_inj_double    = 1'b0;
-      model_inj_mask      = '0;
-      model_inj_pending   = '0;
-      model_inj_done_seen = '0;
-      model_inj_arm_age   = InjNoWindow;
-    end
+    if (!rst_n) model_inj_clear();
 
     // Outputs of the cycle that ends
     for (int slice = 0; slice < NUM_SLICES; slice++) begin

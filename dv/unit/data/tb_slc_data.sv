@@ -1191,6 +1191,33 @@ module tb_slc_data;
     cfg.inj_double <= double;
   endtask
 
+  // Count different lines of the array
+  task automatic pick_lines(input int count, ref int lines[$]);
+    while (lines.size() < count) begin
+      int line;
+      bit taken;
+      line  = below(Lines);
+      taken = 1'b0;
+      foreach (lines[index]) if (lines[index] == line) taken = 1'b1;
+      if (!taken) lines.push_back(line);
+    end
+  endtask
+
+  // The first line written under the round's arming, then the others, then disarmed
+  task automatic finish_armed_lines(ref int lines[$]);
+    drain();
+    for (int index = 1; index < lines.size(); index++) begin
+      write_line_now(lines[index], 0);
+      drain();
+    end
+    cfg.inj_arm <= 1'b0;
+    repeat (2) step(1'b0, 1'b0, -1);
+    record_writes = 1'b0;
+    write_steady  = 1'b0;
+    clean_write   = 1'b0;
+    inject_seen   = 1'b0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Cancelled injections
   // ---------------------------------------------------------------------------
@@ -1455,14 +1482,7 @@ module tb_slc_data;
 
       // The first line and one to three more, all different
       count = 2 + int'(below(3));
-      while (lines.size() < count) begin
-        int  line;
-        bit  taken;
-        line  = below(Lines);
-        taken = 1'b0;
-        foreach (lines[index]) if (lines[index] == line) taken = 1'b1;
-        if (!taken) lines.push_back(line);
-      end
+      pick_lines(count, lines);
 
       bank_writes.delete();
       done_cycles.delete();
@@ -1483,17 +1503,7 @@ module tb_slc_data;
         end
         step(1'b0, 1'b0, -1);
       end
-      drain();
-      for (int index = 1; index < count; index++) begin
-        write_line_now(lines[index], 0);
-        drain();
-      end
-      cfg.inj_arm <= 1'b0;
-      repeat (2) step(1'b0, 1'b0, -1);
-      record_writes = 1'b0;
-      write_steady  = 1'b0;
-      clean_write   = 1'b0;
-      inject_seen   = 1'b0;
+      finish_armed_lines(lines);
 
       // Beat writes in issue order, two per line, each to its line's bank
       if (bank_writes.size() != 2 * count) begin
@@ -1613,14 +1623,7 @@ module tb_slc_data;
       double  = chance(50);
 
       // Three different lines
-      while (lines.size() < count) begin
-        int line;
-        bit taken;
-        line  = below(Lines);
-        taken = 1'b0;
-        foreach (lines[index]) if (lines[index] == line) taken = 1'b1;
-        if (!taken) lines.push_back(line);
-      end
+      pick_lines(count, lines);
 
       // Armed two cycles ahead, then the round with its pulse
       clean_write = 1'b1;
@@ -1644,17 +1647,7 @@ module tb_slc_data;
         end
         step(1'b0, 1'b0, -1);
       end
-      drain();
-      for (int index = 1; index < count; index++) begin
-        write_line_now(lines[index], 0);
-        drain();
-      end
-      cfg.inj_arm <= 1'b0;
-      repeat (2) step(1'b0, 1'b0, -1);
-      record_writes = 1'b0;
-      write_steady  = 1'b0;
-      clean_write   = 1'b0;
-      inject_seen   = 1'b0;
+      finish_armed_lines(lines);
 
       // Beat writes in issue order, two per line, all while armed
       if (bank_writes.size() != 2 * count) begin
